@@ -1,0 +1,134 @@
+// State transfer checks
+
+`include "cpo_defs.vh"
+
+module cpo_align_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic align_start,
+    input logic [1:0] align_op,
+    input logic align_done,
+    input logic align_fail,
+    input logic [1:0] ck_st_valid,
+    input logic [1:0] ck_st_ready,
+    input logic [1:0] ck_st_rvalid,
+    input logic [1:0] core_st_valid,
+    input logic [1:0] core_st_ready,
+    input logic [1:0] core_st_write,
+    input logic [2*`CPO_ST_ADDR_W-1:0] core_st_addr,
+    input logic [2*`CPO_ST_DATA_W-1:0] core_st_wdata,
+    input logic [1:0] core_st_rvalid,
+    input logic img_we,
+    input logic busy,
+    input logic [2:0] state,
+    input logic [1:0] buffer_push,
+    input logic [1:0] buffer_ready,
+    input logic [3:0] outstanding_p,
+    input logic [3:0] outstanding_c
+);
+
+    localparam logic [2:0] STATE_COPY = 3'd1;
+    localparam logic [2:0] STATE_VERIFY = 3'd3;
+
+    logic [1:0] outstanding_any;
+
+    assign outstanding_any = {outstanding_c != 4'd0, outstanding_p != 4'd0};
+
+    // Check operation control
+    a_start_when_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) align_start |-> !busy);
+
+    a_start_op_code :
+    assert property (@(posedge clk) disable iff (!rst_n) align_start |-> align_op != 2'd3);
+
+    a_done_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) align_done |=> !align_done);
+
+    a_fail_with_done :
+    assert property (@(posedge clk) disable iff (!rst_n) align_fail |-> align_done);
+
+    a_done_goes_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) align_done |-> !busy);
+
+    // Check own requests are held until taken
+    for (genvar core = 0; core < 2; core++) begin : g_core
+        logic [`CPO_ST_ADDR_W+`CPO_ST_DATA_W:0] request_word;
+        logic [`CPO_ST_ADDR_W+`CPO_ST_DATA_W:0] request_word_q;
+        logic request_stalled;
+
+        assign request_word = {
+            core_st_write[core],
+            core_st_addr[core*`CPO_ST_ADDR_W+:`CPO_ST_ADDR_W],
+            core_st_wdata[core*`CPO_ST_DATA_W+:`CPO_ST_DATA_W]
+        };
+        assign request_stalled = busy && core_st_valid[core] && !core_st_ready[core];
+
+        always @(posedge clk) request_word_q <= request_word;
+
+        a_request_held :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            request_stalled |=> core_st_valid[core] && (request_word == request_word_q));
+
+        a_buffer_never_full :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            buffer_push[core] |-> buffer_ready[core]);
+
+        a_response_expected :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            busy && core_st_rvalid[core] |-> outstanding_any[core]);
+    end
+
+    a_outstanding_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (outstanding_p <= 4'd8) && (outstanding_c <= 4'd8));
+
+    a_done_all_answered :
+    assert property (@(posedge clk) disable iff (!rst_n) align_done |-> outstanding_any == 2'b00);
+
+    // Check the pass-through
+    a_idle_pass :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !busy |-> (core_st_valid == ck_st_valid) && (ck_st_ready == core_st_ready) &&
+        (ck_st_rvalid == core_st_rvalid));
+
+    a_busy_blocks_checkpoint :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        busy |-> (ck_st_ready == 2'b00) && (ck_st_rvalid == 2'b00));
+
+    a_image_in_verify :
+    assert property (@(posedge clk) disable iff (!rst_n) img_we |-> state == STATE_VERIFY);
+
+    c_recopy :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        (state == STATE_VERIFY) ##1 (state == STATE_COPY));
+    c_fail :
+    cover property (@(posedge clk) disable iff (!rst_n) align_fail);
+    c_both_buffers_used :
+    cover property (@(posedge clk) disable iff (!rst_n) &buffer_push);
+
+endmodule
+
+bind cpo_align cpo_align_sva u_align_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .align_start(align_start),
+    .align_op(align_op),
+    .align_done(align_done),
+    .align_fail(align_fail),
+    .ck_st_valid(ck_st_valid),
+    .ck_st_ready(ck_st_ready),
+    .ck_st_rvalid(ck_st_rvalid),
+    .core_st_valid(core_st_valid),
+    .core_st_ready(core_st_ready),
+    .core_st_write(core_st_write),
+    .core_st_addr(core_st_addr),
+    .core_st_wdata(core_st_wdata),
+    .core_st_rvalid(core_st_rvalid),
+    .img_we(img_we),
+    .busy(busy),
+    .state(state_reg),
+    .buffer_push(buffer_push),
+    .buffer_ready(buffer_ready),
+    .outstanding_p(g_core[0].outstanding_reg),
+    .outstanding_c(g_core[1].outstanding_reg)
+);
