@@ -1,0 +1,193 @@
+// Checkpoint checks
+
+`include "cpo_defs.vh"
+
+module cpo_ckpt_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic lock_active,
+    input logic [`CPO_RETRY_W-1:0] cfg_retry_limit,
+    input logic log_replaying,
+    input logic ckpt_req,
+    input logic ckpt_start,
+    input logic ckpt_done,
+    input logic ckpt_match,
+    input logic epoch_commit,
+    input logic ckpt_restore,
+    input logic ckpt_restore_done,
+    input logic rb_start,
+    input logic retry_exceeded,
+    input logic img_we,
+    input logic compare_write,
+    input logic ram_read,
+    input logic [1:0] state_reg,
+    input logic [1:0] ck_st_valid,
+    input logic [1:0] ck_st_ready,
+    input logic [1:0] ck_st_write,
+    input logic [2*`CPO_ST_ADDR_W-1:0] ck_st_addr,
+    input logic [2*`CPO_ST_DATA_W-1:0] ck_st_wdata,
+    input logic [1:0] buf_in_valid,
+    input logic [1:0] buf_in_ready
+);
+
+    localparam logic [1:0] STATE_IDLE = 2'd0;
+
+    logic compare_open;
+    logic restore_open;
+    logic [`CPO_RETRY_W:0] retries;
+
+    // Track open transfers
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            compare_open <= 1'b0;
+            restore_open <= 1'b0;
+        end else begin
+            if (ckpt_start) begin
+                compare_open <= 1'b1;
+            end else if (ckpt_done) begin
+                compare_open <= 1'b0;
+            end
+            if (ckpt_restore) begin
+                restore_open <= 1'b1;
+            end else if (ckpt_restore_done) begin
+                restore_open <= 1'b0;
+            end
+        end
+    end
+
+    // Count rollbacks since the last commit
+    always @(posedge clk) begin
+        if (!rst_n || !lock_active || epoch_commit) begin
+            retries <= '0;
+        end else if (rb_start && (retries != 4'd8)) begin
+            retries <= retries + 1'b1;
+        end
+    end
+
+    // Check the start and end handshakes
+    a_start_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ckpt_start |-> (state_reg == STATE_IDLE) && !compare_open && !restore_open);
+
+    a_restore_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ckpt_restore |-> (state_reg == STATE_IDLE) && !compare_open && !restore_open);
+
+    a_done_once :
+    assert property (@(posedge clk) disable iff (!rst_n) ckpt_done |-> compare_open);
+
+    a_restore_done_once :
+    assert property (@(posedge clk) disable iff (!rst_n) ckpt_restore_done |-> restore_open);
+
+    a_commit_on_match :
+    assert property (@(posedge clk) disable iff (!rst_n) epoch_commit == (ckpt_done && ckpt_match));
+
+    a_pulses :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (ckpt_done |=> !ckpt_done) and (ckpt_restore_done |=> !ckpt_restore_done));
+
+    // Check the request rules
+    a_req_in_lock :
+    assert property (@(posedge clk) disable iff (!rst_n) ckpt_req |-> lock_active);
+
+    a_req_not_replaying :
+    assert property (@(posedge clk) disable iff (!rst_n) ckpt_req |-> !log_replaying);
+
+    a_req_until_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ckpt_req && !ckpt_start && !rb_start && lock_active |=> ckpt_req || log_replaying ||
+            !lock_active);
+
+    // Check the retry limit against an independent count
+    a_retry_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rb_start
+    ) |-> retry_exceeded == (retries > {1'b0, $past(
+        cfg_retry_limit
+    )}));
+
+    // Check the single image port is never asked twice
+    a_port_single :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {img_we, compare_write, ram_read}
+    ));
+
+    // Check the state-port handshake
+    a_state_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (ck_st_valid[0] && !ck_st_ready[0]) |=> ck_st_valid[0] &&
+            $stable(
+        ck_st_addr[0+:`CPO_ST_ADDR_W]
+    ) && $stable(
+        ck_st_write[0]
+    ));
+
+    a_state_hold_checker :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (ck_st_valid[1] && !ck_st_ready[1]) |=> ck_st_valid[1] &&
+            $stable(
+        ck_st_addr[`CPO_ST_ADDR_W+:`CPO_ST_ADDR_W]
+    ) && $stable(
+        ck_st_write[1]
+    ));
+
+    a_state_wdata_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ((ck_st_valid & ~ck_st_ready & ck_st_write) != 2'b00) |=> $stable(
+        ck_st_wdata
+    ));
+
+    a_response_room :
+    assert property (@(posedge clk) disable iff (!rst_n) (buf_in_valid & ~buf_in_ready) == 2'b00);
+
+    a_outputs_known :
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+        {
+            ckpt_req,
+            ckpt_done,
+            ckpt_match,
+            epoch_commit,
+            ckpt_restore_done,
+            retry_exceeded,
+            ck_st_valid
+        }
+    ));
+
+    c_commit :
+    cover property (@(posedge clk) disable iff (!rst_n) epoch_commit);
+
+    c_fail :
+    cover property (@(posedge clk) disable iff (!rst_n) ckpt_done && !ckpt_match);
+
+    c_retry_exceeded :
+    cover property (@(posedge clk) disable iff (!rst_n) retry_exceeded);
+
+endmodule
+
+bind cpo_ckpt cpo_ckpt_sva u_ckpt_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .lock_active(lock_active),
+    .cfg_retry_limit(cfg_retry_limit),
+    .log_replaying(log_replaying),
+    .ckpt_req(ckpt_req),
+    .ckpt_start(ckpt_start),
+    .ckpt_done(ckpt_done),
+    .ckpt_match(ckpt_match),
+    .epoch_commit(epoch_commit),
+    .ckpt_restore(ckpt_restore),
+    .ckpt_restore_done(ckpt_restore_done),
+    .rb_start(rb_start),
+    .retry_exceeded(retry_exceeded),
+    .img_we(img_we),
+    .compare_write(compare_write),
+    .ram_read(ram_read),
+    .state_reg(state_reg),
+    .ck_st_valid(ck_st_valid),
+    .ck_st_ready(ck_st_ready),
+    .ck_st_write(ck_st_write),
+    .ck_st_addr(ck_st_addr),
+    .ck_st_wdata(ck_st_wdata),
+    .buf_in_valid(buf_in_valid),
+    .buf_in_ready(buf_in_ready)
+);
