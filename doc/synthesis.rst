@@ -1,0 +1,144 @@
+Synthesis and timing
+====================
+
+The block is synthesized for the ASAP7 slow corner and timed at the 450 MHz core clock, with
+the gated write buffer, the state image and the skew delay lines in ASAP7 memory macros. The
+whole design is built at full size (256 gate lines and a skew of up to 16 cycles). Every unit is
+kept as a module of its own, so cells and slack can be counted per unit, and the logic between
+units is not merged. The synthesis tool, its version and its script are described in
+``tools/README.rst``.
+
+Running synthesis
+-----------------
+
+You need OpenROAD-flow-scripts, with ``FLOW_HOME`` set to its ``flow`` folder, for the ASAP7
+platform's Liberty files. Then run::
+
+    make synth
+
+This builds ``cpo_top`` in ``build/synth/cpo_top`` and prints a summary. You can build any
+module alone with ``make synth-MODULE`` (for example ``make synth-cpo_gate``), or every unit
+alone with ``make synth-units``. ``SYNTH_EFFORT`` sets the effort (``low``, ``medium`` or
+``high``), and ``SYNTH_DIR`` moves the output.
+
+The target fails in these cases:
+
+* Synthesis stops with an error, or a source, library or constraint file is missing.
+* The clock was out of reach, so synthesis relaxed it for the whole design. The log names the
+  path to shorten first.
+* An SDC command was not applied.
+* A table of the summary is missing or has a line that can't be read (exit code 2).
+* The netlist misses the clock at the given period (exit code 1).
+
+Every figure is taken at the 2,222 ps period of ``syn/cpo_top.sdc``, never at a relaxed one.
+
+============================  ====================================================
+File in ``build/synth/TOP``   Contents
+============================  ====================================================
+``TOP.v``                     Gate netlist, with the kept units as modules
+``synth.log``                 Log of the run
+``summary.txt``               The printed summary
+``units.tsv``                 Cells, registers, macros and area per unit instance
+``macros.tsv``                Every macro instance and its owner
+``endpoints.tsv``             Slack, startpoint and endpoint of every timed endpoint
+``timing.tsv``                Clock, worst and total negative slack
+``paths.txt``                 The ten worst paths, cell by cell
+============================  ====================================================
+
+Libraries and macros
+--------------------
+
+The standard cells are the platform's RVT NLDM libraries at the slow corner (``SS``): the
+``AO``, ``INVBUF``, ``OA``, ``SEQ`` and ``SIMPLE`` groups. They are read before the macros
+because the first library sets the time unit. The cells use picoseconds and the macros
+nanoseconds, so every time in the constraints and the reports is in picoseconds. The cells that
+the platform keeps out of layout (``*x1p*``, ``*xp*``, ``SDF*`` and ``ICG*``) are not used.
+
+The RAM wrappers place a macro for every array over 4,096 bits when ``CPO_ASAP7`` is defined,
+which synthesis always does.
+
+======================  =======================  =========================================
+Macro                   Kind                     Used by
+======================  =======================  =========================================
+``fakeregfile_128x64``  1R1W, bit write mask     gate data, byte-valid and line attributes
+``fakeregfile_64x64``   1R1W, bit write mask     none at full size
+``fakeregfile_32x46``   1R1W, bit write mask     skew delay line of the primary's outputs
+``fakeram_256x64``      single port              checkpoint image
+``fakeram7_128x64``     single port              none at full size
+======================  =======================  =========================================
+
+Constraints
+-----------
+
+``syn/cpo_top.sdc`` serves synthesis, each unit alone and layout. The reset is timed as a data
+input, like every other port.
+
+=====================  ========  =========================================================
+Setting                Value     Reason
+=====================  ========  =========================================================
+Clock ``clk``          2,222 ps  450 MHz, shared with the cores
+Input delay, maximum   444 ps    A fifth of the cycle for the far side of the port
+Input delay, minimum   35 ps     The neighbor register's clock-to-output at the fast corner
+Output delay, maximum  444 ps    A fifth of the cycle for the far side of the port
+Output delay, minimum  -20 ps    The neighbor register's hold time and the clock skew
+=====================  ========  =========================================================
+
+There is one timing exception. Paths from ``irq_i`` are false, because the interrupt levels come
+from other clock domains and reach only the two-flop synchronizer (``cpo_sync``).
+
+Reading the summary
+-------------------
+
+Cells include flops and macros. Area is the Liberty area in square micrometers, macros
+included. The worst slack of a unit is that of the worst endpoint inside it, so a path that
+starts in one unit and ends in another counts for the second. The row of the top module holds
+the few cells outside every unit.
+
+Two worst slacks are given. The netlist slack times the netlist with an ideal clock and wire
+loads by fan-out, before layout buffers long nets, and it is the figure that decides the exit
+code. The layout estimate adds the wires, the clock tree and the port buffers that synthesis
+expects from layout, and it can be better or worse. Neither replaces the timing after layout.
+Hold is not timed in synthesis.
+
+A unit built alone gets the same port delays as the top, a fifth of the cycle on each side. Its
+ports mostly face other units that register them, so its slack at the ports is pessimistic, and
+only its internal paths compare with the full design.
+
+Results
+-------
+
+Measured with ``make synth`` (``cpo_top``, medium effort, 256 lines, skew up to 16). A run
+takes about a minute on two cores.
+
+=============  =========  =======  ======  ======  ========  ==============
+Unit           Instances  Cells    Flops   Macros  Area um2  Worst slack ps
+=============  =========  =======  ======  ======  ========  ==============
+cpo_align      2          11,287   3,068   0       1,642.1   550.0
+cpo_axi_mux    2          791      34      0       92.6      767.7
+cpo_ckpt       2          10,399   2,662   8       6,997.6   843.9
+cpo_cmp        2          2,863    144     0       356.8     -93.6
+cpo_gate       2          159,256  36,632  40      33,578.4  86.1
+cpo_log        2          22,349   5,362   0       3,135.9   230.1
+cpo_regs       1          5,305    1,237   0       732.3     171.2
+cpo_rep        2          66,385   16,168  16      11,068.8  16.4
+cpo_seq        2          1,189    210     0       148.1     766.6
+cpo_sync       1          81       32      0       12.9      1,536.3
+cpo_top        1          22       0       0       3.2       811.8
+Total          19         279,927  65,549  64      57,768.7  -93.6
+=============  =========  =======  ======  ======  ========  ==============
+
+The netlist misses the clock by 93.6 ps on two endpoints (total negative slack -113.3 ps), and
+the layout estimate misses it by 39.6 ps. The failing path starts at the active skew setting in
+``cpo_regs``, selects the delayed primary output in ``cpo_rep`` (a select with a fan-out of
+311) and ends at the first compare stage of ``cpo_cmp`` (``ar_part_reg``). The macros are
+8 ``fakeram_256x64``, 40 ``fakeregfile_128x64`` and 16 ``fakeregfile_32x46``.
+
+Layout settings
+---------------
+
+``syn/asap7/config.mk`` is the design configuration for OpenROAD-flow-scripts. It reads the RTL
+through ``rtl/cpo_top.f`` with ``CPO_ASAP7`` defined, takes its constraints from
+``syn/cpo_top.sdc``, adds the macros' LEF and Liberty files, builds at the slow corner and times
+both the slow and the fast corner. Because the full design is far above 40,000 cells, you can
+set ``DESIGN_NAME`` to a unit, or ``VERILOG_TOP_PARAMS`` to reduced sizes, from the same
+configuration. Layout has not been run yet.

@@ -1,0 +1,32 @@
+# Chirripo-DCLS timing constraints
+
+# Times are in the unit of the first library read, picoseconds for the ASAP7 cells
+set clock_period 2222
+
+# A fifth of the cycle is left on the far side of every port.
+set input_delay_max [expr {0.2 * $clock_period}]
+set output_delay_max [expr {0.2 * $clock_period}]
+
+# The minimum input delay is the clock-to-output of the neighbor's register at the fast
+# corner. The negative minimum output delay covers the neighbor's hold time and the skew
+# between the two clock trees.
+set input_delay_min 35
+set output_delay_min -20
+
+# Create the core clock
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# Delay every port, with reset as a data input
+set clock_index [lsearch [all_inputs] [get_ports clk]]
+set data_inputs [lreplace [all_inputs] $clock_index $clock_index]
+set_input_delay -max $input_delay_max -clock clk $data_inputs
+set_input_delay -min $input_delay_min -clock clk $data_inputs
+set_output_delay -max $output_delay_max -clock clk [all_outputs]
+set_output_delay -min $output_delay_min -clock clk [all_outputs]
+
+# The interrupt levels come from other clock domains and reach only the two-flop synchronizer,
+# so no path from them is timed. Blocks without these ports skip the exception.
+set interrupt_inputs [get_ports -quiet irq_i*]
+if {[llength $interrupt_inputs] > 0} {
+    set_false_path -from $interrupt_inputs
+}
