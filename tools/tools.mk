@@ -11,3 +11,11 @@ ELAB_ASAP7_CMD = $(SYNTH_TOOL) lint --top cpo_top --rules chip --no-latches -Irt
 # Compile and run one top-level test in the team simulator
 SIM_RUN = $(SIM_TOOL) sim --cache $(BUILD)/sim-cache -Irtl -Idv/tb -f $(RTL_F) -f $(SVA_F) -f $(TB_F) \
     --top tb_top --seed {seed}
+
+# Fail early where a team tool is missing
+.PHONY: tools-check
+tools-check:
+	@for tool in $(SYNTH_TOOL) $(SIM_TOOL); do \
+	    command -v $$tool > /dev/null || { echo "tools: $$tool is missing, so the checks can't run"; exit 1; }; \
+	done
+	@echo "tools: team tools found"
