@@ -82,7 +82,6 @@ module cpo_ckpt #(
     reg interval_hit_reg;
     reg [IDLE_W-1:0] idle_count_reg;
     reg [IDLE_W-1:0] idle_count_next;
-    reg retired_reg;
     reg pending_reg;
     reg pending_next;
     reg busy_reg;
@@ -122,8 +121,7 @@ module cpo_ckpt #(
     reg match_next;
     reg [IW-1:0] fail_word_reg;
     reg [IW-1:0] fail_word_next;
-    reg commit_reg;
-    reg commit_next;
+    reg commit_wait_reg;
 
     // Restore path
     reg [IW-1:0] read_index_reg;
@@ -138,6 +136,8 @@ module cpo_ckpt #(
     reg [1:0] out_pending_next;
     reg restore_done_reg;
     reg restore_done_next;
+    reg restore_pending_reg;
+    reg restore_pending_next;
 
     reg [RET_COUNT_W-1:0] ret_count;
     wire interval_hit;
@@ -185,7 +185,10 @@ module cpo_ckpt #(
         end
     end
 
-    assign commit_now   = commit_reg;
+    // Commit the cycle after a match unless a rollback starts then
+    // The sequencer can still roll back on a comparator mismatch flagged with ckpt_done,
+    // and its rb_start pulse the next cycle must find the epoch and image unchanged.
+    assign commit_now   = commit_wait_reg && !rb_start;
     assign interval_hit = (interval_count_reg >= cfg_interval);
 
     always @* begin
@@ -213,11 +216,8 @@ module cpo_ckpt #(
     end
 
     // Collect triggers into one pending request
-    // Triggers other than the log's count only once the primary has retired something since
-    // the last commit or rollback. A device load answered after a commit sits at the head of
-    // the reorder buffer, so this keeps any checkpoint from draining the cores before it retires.
-    assign trigger = log_ckpt_req || (retired_reg && (interval_hit_reg || gate_ckpt_req ||
-        (idle_reached && gate_open_busy)));
+    assign trigger = log_ckpt_req || interval_hit_reg || gate_ckpt_req ||
+        (idle_reached && gate_open_busy);
     assign trigger_open = !busy_reg && (holdoff_reg == {HOLD_W{1'b0}});
 
     always @* begin
@@ -251,7 +251,6 @@ module cpo_ckpt #(
             interval_count_reg <= {`CPO_INTERVAL_W{1'b0}};
             interval_hit_reg <= 1'b0;
             idle_count_reg <= {IDLE_W{1'b0}};
-            retired_reg <= 1'b0;
             pending_reg <= 1'b0;
             busy_reg <= 1'b0;
             holdoff_reg <= {HOLD_W{1'b0}};
@@ -260,8 +259,6 @@ module cpo_ckpt #(
             interval_count_reg <= interval_count_next;
             interval_hit_reg <= lock_active && !commit_now && !rb_start && interval_hit;
             idle_count_reg <= idle_count_next;
-            retired_reg <= lock_active && !commit_now && !rb_start &&
-                (retired_reg || (ret_count_reg != {RET_COUNT_W{1'b0}}));
             pending_reg <= pending_next;
             busy_reg <= busy_next;
             holdoff_reg <= holdoff_next;
@@ -378,7 +375,6 @@ module cpo_ckpt #(
         done_next = 1'b0;
         match_next = match_reg;
         fail_word_next = fail_word_reg;
-        commit_next = 1'b0;
         read_index_next = read_index_reg;
         read_open_next = read_open_reg;
         out_valid_next = out_valid_reg;
@@ -386,6 +382,9 @@ module cpo_ckpt #(
         out_pending_next = out_valid_reg ? write_left : 2'b00;
         restore_done_next = 1'b0;
         ram_read = 1'b0;
+
+        // Keep a restore that arrives while reads still drain
+        restore_pending_next = (restore_pending_reg || ckpt_restore) && lock_active;
 
         case (state_reg)
             STATE_IDLE: begin
@@ -397,8 +396,9 @@ module cpo_ckpt #(
                     issue_index_next[1] = {IW{1'b0}};
                     issue_open_next = 2'b11;
                     pair_index_next = {IW{1'b0}};
-                end else if (ckpt_restore) begin
+                end else if (ckpt_restore || (restore_pending_reg && lock_active)) begin
                     state_next = STATE_RESTORE;
+                    restore_pending_next = 1'b0;
                     last_index_next = cfg_img_words - IW_ONE;
                     read_index_next = {IW{1'b0}};
                     read_open_next = 1'b1;
@@ -407,7 +407,11 @@ module cpo_ckpt #(
             end
 
             STATE_COMPARE: begin
-                if (pair_valid_reg && !pair_equal) begin
+                if (rb_start) begin
+                    // Abandon the compare without a result and let outstanding reads drain
+                    state_next = STATE_SETTLE;
+                    issue_open_next = 2'b00;
+                end else if (pair_valid_reg && !pair_equal) begin
                     // End early and let outstanding reads drain
                     state_next = STATE_SETTLE;
                     done_next = 1'b1;
@@ -415,10 +419,9 @@ module cpo_ckpt #(
                     fail_word_next = pair_word_reg;
                     issue_open_next = 2'b00;
                 end else if (pair_valid_reg && (pair_word_reg == last_index_reg)) begin
-                    state_next  = STATE_SETTLE;
-                    done_next   = 1'b1;
-                    match_next  = 1'b1;
-                    commit_next = 1'b1;
+                    state_next = STATE_SETTLE;
+                    done_next  = 1'b1;
+                    match_next = 1'b1;
                 end
             end
 
@@ -466,13 +469,14 @@ module cpo_ckpt #(
             done_reg <= 1'b0;
             match_reg <= 1'b0;
             fail_word_reg <= {IW{1'b0}};
-            commit_reg <= 1'b0;
+            commit_wait_reg <= 1'b0;
             read_index_reg <= {IW{1'b0}};
             read_open_reg <= 1'b0;
             out_valid_reg <= 1'b0;
             out_index_reg <= {IW{1'b0}};
             out_pending_reg <= 2'b00;
             restore_done_reg <= 1'b0;
+            restore_pending_reg <= 1'b0;
         end else begin
             state_reg <= state_next;
             last_index_reg <= last_index_next;
@@ -488,13 +492,14 @@ module cpo_ckpt #(
             done_reg <= done_next;
             match_reg <= match_next;
             fail_word_reg <= fail_word_next;
-            commit_reg <= commit_next;
+            commit_wait_reg <= done_reg && match_reg && !rb_start;
             read_index_reg <= read_index_next;
             read_open_reg <= read_open_next;
             out_valid_reg <= out_valid_next;
             out_index_reg <= out_index_next;
             out_pending_reg <= out_pending_next;
             restore_done_reg <= restore_done_next;
+            restore_pending_reg <= restore_pending_next;
         end
     end
 
@@ -538,7 +543,7 @@ module cpo_ckpt #(
     assign ckpt_done = done_reg;
     assign ckpt_match = match_reg;
     assign ckpt_fail_word = fail_word_reg;
-    assign epoch_commit = commit_reg;
+    assign epoch_commit = commit_now;
     assign ckpt_restore_done = restore_done_reg;
     assign retry_exceeded = retry_exceeded_reg;
 

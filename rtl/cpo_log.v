@@ -7,6 +7,7 @@ module cpo_log #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire [`CPO_RET_SLOTS-1:0] pri_ret_valid,
     input wire [`CPO_FID_W-1:0] s_axi_awid,
     input wire [`CPO_ADDR_W-1:0] s_axi_awaddr,
     input wire [`CPO_LEN_W-1:0] s_axi_awlen,
@@ -133,6 +134,7 @@ module cpo_log #(
     localparam [KIND_W-1:0] KIND_DELIVER = 2'd0;
     localparam [KIND_W-1:0] KIND_REPLAY = 2'd1;
     localparam [KIND_W-1:0] KIND_ERROR = 2'd2;
+    localparam [KIND_W-1:0] KIND_DISCARD = 2'd3;
 
     // Log pointers
     reg [PTR_W-1:0] base_reg;
@@ -141,25 +143,22 @@ module cpo_log #(
     reg [PTR_W-1:0] tail_next;
     reg [PTR_W-1:0] deliver_reg;
     reg [PTR_W-1:0] deliver_next;
-    reg [PTR_W-1:0] answered_reg;
-    reg [PTR_W-1:0] answered_next;
     reg [PTR_W-1:0] replay_reg;
     reg [PTR_W-1:0] replay_next;
-    reg [ENTRIES-1:0] carried_reg;
-    reg [ENTRIES-1:0] carried_next;
 
     // Device read at the fabric
     reg pend_valid_reg;
     reg pend_valid_next;
     reg [MATCH_W+`CPO_PROT_W+`CPO_CACHE_W-1:0] pend_ar_reg;
 
+    // Newest device load not yet retired by the primary
+    reg load_waiting_reg;
+
     // Answer job
     reg [JOB_W-1:0] job_state_reg;
     reg [JOB_W-1:0] job_state_next;
     reg [KIND_W-1:0] job_kind_reg;
     reg [KIND_W-1:0] job_kind_next;
-    reg [INDEX_W-1:0] job_entry_reg;
-    reg [INDEX_W-1:0] job_entry_next;
     reg [FID_W-1:0] job_id_reg;
     reg [FID_W-1:0] job_id_next;
     reg [ADDR_W-1:0] job_addr_reg;
@@ -187,12 +186,12 @@ module cpo_log #(
     wire full;
     wire replaying;
     wire discard_rise;
-    wire released_any;
     wire [INDEX_W-1:0] tail_index;
     wire [INDEX_W-1:0] deliver_index;
     wire [INDEX_W-1:0] replay_index;
     wire deliver_ready;
-    wire hold_waiting;
+    wire device_issue;
+    wire keep_newest;
 
     wire [AR_W-1:0] ar_in_data;
     wire head_valid;
@@ -222,6 +221,7 @@ module cpo_log #(
     wire sel_log;
     wire fab_offer;
     wire log_offer;
+    wire log_zero;
     wire log_sent;
     wire fab_sent;
     wire count_done;
@@ -235,9 +235,7 @@ module cpo_log #(
     /* verilator lint_on UNUSEDSIGNAL */
     wire [MATCH_W-1:0] entry_match;
     wire [MATCH_W-1:0] job_match;
-    wire job_released;
     wire job_id_clear;
-    wire answer_counts;
 
     // Pass writes straight through
     assign m_axi_awid = s_axi_awid;
@@ -265,18 +263,10 @@ module cpo_log #(
     assign full = (used == PTR_FULL);
     assign replaying = (replay_reg != tail_reg);
     assign discard_rise = gate_discard && !discard_seen_reg;
-    assign released_any = gate_discard || !lock_active;
     assign tail_index = tail_reg[INDEX_W-1:0];
     assign deliver_index = deliver_reg[INDEX_W-1:0];
     assign replay_index = replay_reg[INDEX_W-1:0];
-
-    // An entry recorded in lock is answered only after the next commit
-    // Its load then stays un-retired through that checkpoint, so the entry belongs to
-    // the epoch after it, and every other checkpoint trigger waits for the load to retire.
-    assign deliver_ready = (deliver_reg != tail_reg) && (carried_reg[deliver_index] || released_any);
-    assign hold_waiting = ((deliver_reg != tail_reg) && !carried_reg[deliver_index]) ||
-        ((job_state_reg == JOB_SEND) && (job_kind_reg == KIND_REPLAY) &&
-         !carried_reg[job_entry_reg]);
+    assign deliver_ready = (deliver_reg != tail_reg);
 
     // Register the read address first
     assign ar_in_data = {
@@ -322,9 +312,10 @@ module cpo_log #(
 
     // Sort device reads from the rest
     // A read already offered to the fabric stays offered, even if a replay has just begun.
+    // One not yet offered when a rollback starts is answered with zero data, as the gate does.
     assign head_device = !head_cache[`CPO_CACHE_MODIFIABLE];
-    assign head_intercept = lock_active && head_device && (replaying || diverged_reg) &&
-        !offer_ar_reg;
+    assign head_intercept = lock_active && head_device &&
+        (replaying || diverged_reg || gate_discard) && !offer_ar_reg;
     assign head_slot = head_id[`CPO_ID_W-1:0];
     assign head_id_clear = id_zero_reg[head_slot];
 
@@ -371,19 +362,19 @@ module cpo_log #(
 
     // Offer one source at a time and keep it until taken
     // A log answer goes between fabric bursts only, and waits behind older reads of its ID.
-    assign job_released = (job_kind_reg != KIND_REPLAY) || carried_reg[job_entry_reg] ||
-        released_any;
     assign job_id_clear = (job_kind_reg == KIND_DELIVER) || job_clear_reg;
-    assign log_offer = (job_state_reg == JOB_SEND) && job_released && job_id_clear;
+    assign log_offer = (job_state_reg == JOB_SEND) && job_id_clear;
     assign fab_offer = fab_valid && !record_beat;
     assign sel_log = offer_log_reg || (!offer_fabric_reg && log_offer && !burst_open_reg);
 
     assign s_axi_rvalid = rst_n && (sel_log || fab_offer);
     assign s_axi_rid = sel_log ? job_id_reg : fab_id;
-    assign s_axi_rdata = sel_log ? ((job_kind_reg == KIND_ERROR) ? {DATA_W{1'b0}} :
-        entry_out[E_DATA_LSB+:DATA_W]) : fab_data[R_DATA_LSB+:DATA_W];
+    assign log_zero = (job_kind_reg == KIND_ERROR) || (job_kind_reg == KIND_DISCARD);
+    assign s_axi_rdata = sel_log ? (log_zero ? {DATA_W{1'b0}} : entry_out[E_DATA_LSB+:DATA_W]) :
+        fab_data[R_DATA_LSB+:DATA_W];
     assign s_axi_rresp = sel_log ? ((job_kind_reg == KIND_ERROR) ? `CPO_RESP_SLVERR :
-        entry_out[E_RESP_LSB+:RESP_W]) : fab_data[R_RESP_LSB+:RESP_W];
+        log_zero ? `CPO_RESP_OKAY : entry_out[E_RESP_LSB+:RESP_W]) :
+        fab_data[R_RESP_LSB+:RESP_W];
     assign s_axi_rlast = sel_log ? 1'b1 : fab_data[R_LAST];
 
     assign log_sent = sel_log && s_axi_rready;
@@ -463,6 +454,21 @@ module cpo_log #(
         end
     end
 
+    // Watch the newest device load until the primary retires something
+    // A device load is issued only from the head of the reorder buffer, so the first retirement
+    // after its read is issued or replayed is the load itself.
+    assign device_issue = (ar_pass && head_device && lock_active) || (job_take_ar && !gate_discard);
+
+    always @(posedge clk) begin
+        if (!rst_n || !lock_active) begin
+            load_waiting_reg <= 1'b0;
+        end else if (device_issue) begin
+            load_waiting_reg <= 1'b1;
+        end else if (pri_ret_valid != {`CPO_RET_SLOTS{1'b0}}) begin
+            load_waiting_reg <= 1'b0;
+        end
+    end
+
     // Write each recorded entry at the tail
     assign entry_in = {pend_ar_reg, fab_data[R_DATA_LSB+:DATA_W], fab_data[R_RESP_LSB+:RESP_W]};
 
@@ -488,7 +494,6 @@ module cpo_log #(
     always @* begin
         job_state_next = job_state_reg;
         job_kind_next = job_kind_reg;
-        job_entry_next = job_entry_reg;
         job_id_next = job_id_reg;
         job_addr_next = job_addr_reg;
         job_size_next = job_size_reg;
@@ -506,13 +511,14 @@ module cpo_log #(
                     ram_read_index = deliver_index;
                     job_state_next = JOB_LOOK;
                     job_kind_next = KIND_DELIVER;
-                    job_entry_next = deliver_index;
                 end else if (job_take_ar) begin
-                    job_id_next = head_id;
+                    job_id_next   = head_id;
                     job_addr_next = head_addr;
                     job_size_next = head_size;
-                    job_entry_next = replay_index;
-                    if (diverged_reg) begin
+                    if (gate_discard) begin
+                        job_state_next = JOB_SEND;
+                        job_kind_next  = KIND_DISCARD;
+                    end else if (diverged_reg) begin
                         job_state_next = JOB_SEND;
                         job_kind_next  = KIND_ERROR;
                     end else begin
@@ -560,33 +566,26 @@ module cpo_log #(
     end
 
     // Move the pointers
-    // A commit frees every entry already answered in this epoch. The entry still held, or
-    // answered in the commit cycle itself, stays as the first entry of the new epoch, and a
-    // device read still at the fabric is recorded into the new epoch when its data returns.
-    assign answer_counts = log_sent && !gate_discard && lock_active &&
-        ((job_kind_reg == KIND_REPLAY) ||
-         ((job_kind_reg == KIND_DELIVER) && (answered_reg == deliver_reg)));
+    // A commit frees every entry except the newest one when its load has not retired, because
+    // the drained cores hold that load at the head until drain_req falls and it retires in the
+    // new epoch. A device read still at the fabric is recorded into the new epoch on its return.
+    assign keep_newest = !pend_valid_reg && (tail_reg != base_reg) &&
+        (load_waiting_reg || deliver_ready);
 
     always @* begin
         base_next = base_reg;
         tail_next = tail_reg;
         deliver_next = deliver_reg;
-        answered_next = answered_reg;
         replay_next = replay_reg;
-        carried_next = carried_reg;
 
         if (record) begin
             tail_next = tail_reg + 1'b1;
-            carried_next[tail_index] = 1'b0;
             if (!replaying && !gate_discard) begin
                 replay_next = replay_reg + 1'b1;
             end
         end
         if (log_sent && (job_kind_reg == KIND_DELIVER)) begin
             deliver_next = deliver_reg + 1'b1;
-        end
-        if (answer_counts) begin
-            answered_next = answered_reg + 1'b1;
         end
         if ((job_state_reg == JOB_LOOK) && (job_kind_reg == KIND_REPLAY)) begin
             if (entry_match == job_match) begin
@@ -597,15 +596,13 @@ module cpo_log #(
         end
 
         if (epoch_commit && lock_active) begin
-            base_next = answered_reg;
+            base_next   = keep_newest ? (tail_reg - 1'b1) : tail_reg;
             replay_next = tail_next;
-            carried_next = {ENTRIES{1'b1}};
         end
 
         // Replay the open epoch after a rollback
         if (discard_rise && lock_active) begin
-            replay_next   = base_reg;
-            answered_next = base_reg;
+            replay_next = base_next;
         end
 
         // Empty the log outside lock once every response is handed over
@@ -613,7 +610,6 @@ module cpo_log #(
             replay_next = tail_next;
             if (deliver_next == tail_next) begin
                 base_next = tail_next;
-                answered_next = tail_next;
             end
         end
     end
@@ -623,12 +619,9 @@ module cpo_log #(
             base_reg <= {PTR_W{1'b0}};
             tail_reg <= {PTR_W{1'b0}};
             deliver_reg <= {PTR_W{1'b0}};
-            answered_reg <= {PTR_W{1'b0}};
             replay_reg <= {PTR_W{1'b0}};
-            carried_reg <= {ENTRIES{1'b0}};
             job_state_reg <= JOB_IDLE;
             job_kind_reg <= KIND_DELIVER;
-            job_entry_reg <= {INDEX_W{1'b0}};
             diverged_reg <= 1'b0;
             fault_reg <= 1'b0;
             fault_cause_reg <= `CPO_CAUSE_NONE;
@@ -638,17 +631,14 @@ module cpo_log #(
             base_reg <= base_next;
             tail_reg <= tail_next;
             deliver_reg <= deliver_next;
-            answered_reg <= answered_next;
             replay_reg <= replay_next;
-            carried_reg <= carried_next;
             job_state_reg <= job_state_next;
             job_kind_reg <= job_kind_next;
-            job_entry_reg <= job_entry_next;
             diverged_reg <= diverged_next;
             fault_reg <= fault_next;
             fault_cause_reg <= fault_cause_next;
             discard_seen_reg <= gate_discard;
-            ckpt_req_reg <= lock_active && !gate_discard && (full || hold_waiting);
+            ckpt_req_reg <= lock_active && !gate_discard && full;
         end
     end
 

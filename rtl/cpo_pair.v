@@ -808,6 +808,7 @@ module cpo_pair #(
     cpo_log u_log (
         .clk(clk),
         .rst_n(rst_n),
+        .pri_ret_valid(core_ret_valid[`CPO_RET_SLOTS-1:0]),
         .s_axi_awid(gate_axi_awid),
         .s_axi_awaddr(gate_axi_awaddr),
         .s_axi_awlen(gate_axi_awlen),

@@ -20,6 +20,7 @@ module cpo_ckpt_sva (
     input logic img_we,
     input logic compare_write,
     input logic ram_read,
+    input logic active_reg,
     input logic [1:0] state_reg,
     input logic [1:0] ck_st_valid,
     input logic [1:0] ck_st_ready,
@@ -31,9 +32,23 @@ module cpo_ckpt_sva (
 );
 
     localparam logic [1:0] STATE_IDLE = 2'd0;
+    localparam logic [1:0] STATE_RESTORE = 2'd3;
+
+    // A latched restore starts once the reads of an abandoned compare have drained
+    localparam int RESTORE_WAIT = 64;
+
+    default clocking cb @(posedge clk);
+    endclocking
+
+    // Take the reset as sampled at the edge, because it is synchronous
+    // verilog_format: off
+    default disable iff (!$sampled(rst_n));
+    // verilog_format: on
 
     logic compare_open;
     logic restore_open;
+    logic match_seen;
+    logic active_seen;
     logic [`CPO_RETRY_W:0] retries;
 
     // Track open transfers
@@ -44,7 +59,7 @@ module cpo_ckpt_sva (
         end else begin
             if (ckpt_start) begin
                 compare_open <= 1'b1;
-            end else if (ckpt_done) begin
+            end else if (ckpt_done || rb_start) begin
                 compare_open <= 1'b0;
             end
             if (ckpt_restore) begin
@@ -52,6 +67,17 @@ module cpo_ckpt_sva (
             end else if (ckpt_restore_done) begin
                 restore_open <= 1'b0;
             end
+        end
+    end
+
+    // Remember the last cycle's match and image half
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            match_seen  <= 1'b0;
+            active_seen <= 1'b0;
+        end else begin
+            match_seen  <= ckpt_done && ckpt_match && !rb_start;
+            active_seen <= active_reg;
         end
     end
 
@@ -66,41 +92,54 @@ module cpo_ckpt_sva (
 
     // Check the start and end handshakes
     a_start_idle :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ckpt_start |-> (state_reg == STATE_IDLE) && !compare_open && !restore_open);
+    assert property (ckpt_start |-> (state_reg == STATE_IDLE) && !compare_open && !restore_open);
 
-    a_restore_idle :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ckpt_restore |-> (state_reg == STATE_IDLE) && !compare_open && !restore_open);
+    a_restore_single :
+    assert property (ckpt_restore |-> !compare_open && !restore_open);
+
+    a_restore_runs :
+    assert property (ckpt_restore |-> ##[0:RESTORE_WAIT] ((state_reg == STATE_RESTORE) ||
+        !lock_active));
 
     a_done_once :
-    assert property (@(posedge clk) disable iff (!rst_n) ckpt_done |-> compare_open);
+    assert property (ckpt_done |-> compare_open);
 
     a_restore_done_once :
-    assert property (@(posedge clk) disable iff (!rst_n) ckpt_restore_done |-> restore_open);
-
-    a_commit_on_match :
-    assert property (@(posedge clk) disable iff (!rst_n) epoch_commit == (ckpt_done && ckpt_match));
+    assert property (ckpt_restore_done |-> restore_open);
 
     a_pulses :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (ckpt_done |=> !ckpt_done) and (ckpt_restore_done |=> !ckpt_restore_done));
+    assert property ((ckpt_done |=> !ckpt_done) and(ckpt_restore_done |=> !ckpt_restore_done));
+
+    // Check the commit follows an accepted match by one cycle
+    a_commit_after_match :
+    assert property (epoch_commit |-> match_seen);
+
+    a_commit_taken :
+    assert property (match_seen && !rb_start |-> epoch_commit);
+
+    a_no_commit_in_rollback :
+    assert property (rb_start |-> !epoch_commit);
+
+    a_flip_on_commit :
+    assert property ((active_reg != active_seen) && !$past(img_we) |-> $past(epoch_commit));
+
+    a_commit_flips :
+    assert property (epoch_commit && !img_we |=> active_reg != active_seen);
 
     // Check the request rules
     a_req_in_lock :
-    assert property (@(posedge clk) disable iff (!rst_n) ckpt_req |-> lock_active);
+    assert property (ckpt_req |-> lock_active);
 
     a_req_not_replaying :
-    assert property (@(posedge clk) disable iff (!rst_n) ckpt_req |-> !log_replaying);
+    assert property (ckpt_req |-> !log_replaying);
 
     a_req_until_start :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ckpt_req && !ckpt_start && !rb_start && lock_active |=> ckpt_req || log_replaying ||
-            !lock_active);
+    assert property (ckpt_req && !ckpt_start && !rb_start && lock_active |=>
+        ckpt_req || log_replaying || !lock_active);
 
     // Check the retry limit against an independent count
     a_retry_limit :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
+    assert property ($past(
         rb_start
     ) |-> retry_exceeded == (retries > {1'b0, $past(
         cfg_retry_limit
@@ -108,40 +147,33 @@ module cpo_ckpt_sva (
 
     // Check the single image port is never asked twice
     a_port_single :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-        {img_we, compare_write, ram_read}
-    ));
+    assert property ($onehot0({img_we, compare_write, ram_read}));
 
     // Check the state-port handshake
     a_state_hold :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (ck_st_valid[0] && !ck_st_ready[0]) |=> ck_st_valid[0] &&
-            $stable(
+    assert property ((ck_st_valid[0] && !ck_st_ready[0]) |=> ck_st_valid[0] && $stable(
         ck_st_addr[0+:`CPO_ST_ADDR_W]
     ) && $stable(
         ck_st_write[0]
     ));
 
     a_state_hold_checker :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (ck_st_valid[1] && !ck_st_ready[1]) |=> ck_st_valid[1] &&
-            $stable(
+    assert property ((ck_st_valid[1] && !ck_st_ready[1]) |=> ck_st_valid[1] && $stable(
         ck_st_addr[`CPO_ST_ADDR_W+:`CPO_ST_ADDR_W]
     ) && $stable(
         ck_st_write[1]
     ));
 
     a_state_wdata_hold :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ((ck_st_valid & ~ck_st_ready & ck_st_write) != 2'b00) |=> $stable(
+    assert property (((ck_st_valid & ~ck_st_ready & ck_st_write) != 2'b00) |=> $stable(
         ck_st_wdata
     ));
 
     a_response_room :
-    assert property (@(posedge clk) disable iff (!rst_n) (buf_in_valid & ~buf_in_ready) == 2'b00);
+    assert property ((buf_in_valid & ~buf_in_ready) == 2'b00);
 
     a_outputs_known :
-    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+    assert property (!$isunknown(
         {
             ckpt_req,
             ckpt_done,
@@ -154,13 +186,22 @@ module cpo_ckpt_sva (
     ));
 
     c_commit :
-    cover property (@(posedge clk) disable iff (!rst_n) epoch_commit);
+    cover property (epoch_commit);
 
     c_fail :
-    cover property (@(posedge clk) disable iff (!rst_n) ckpt_done && !ckpt_match);
+    cover property (ckpt_done && !ckpt_match);
 
     c_retry_exceeded :
-    cover property (@(posedge clk) disable iff (!rst_n) retry_exceeded);
+    cover property (retry_exceeded);
+
+    c_compare_abort :
+    cover property (rb_start && compare_open);
+
+    c_commit_cancel :
+    cover property (match_seen && rb_start);
+
+    c_restore_latched :
+    cover property (ckpt_restore && (state_reg != STATE_IDLE));
 
 endmodule
 
@@ -182,6 +223,7 @@ bind cpo_ckpt cpo_ckpt_sva u_ckpt_sva (
     .img_we(img_we),
     .compare_write(compare_write),
     .ram_read(ram_read),
+    .active_reg(active_reg),
     .state_reg(state_reg),
     .ck_st_valid(ck_st_valid),
     .ck_st_ready(ck_st_ready),

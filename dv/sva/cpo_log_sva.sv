@@ -7,6 +7,7 @@ module cpo_log_sva #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [`CPO_RET_SLOTS-1:0] pri_ret_valid,
     input logic [`CPO_FID_W-1:0] s_axi_arid,
     input logic [`CPO_LEN_W-1:0] s_axi_arlen,
     input logic [`CPO_CACHE_W-1:0] s_axi_arcache,
@@ -33,23 +34,45 @@ module cpo_log_sva #(
     input logic [$clog2(ENTRIES):0] base_reg,
     input logic [$clog2(ENTRIES):0] tail_reg,
     input logic [$clog2(ENTRIES):0] deliver_reg,
-    input logic [$clog2(ENTRIES):0] answered_reg,
     input logic [$clog2(ENTRIES):0] replay_reg,
     input logic record_beat,
+    input logic record,
     input logic full,
+    input logic pend_valid_reg,
     input logic ar_pass,
     input logic head_device,
     input logic offer_ar_reg,
+    input logic job_take_ar,
     input logic sel_log,
+    input logic [1:0] job_state_reg,
     input logic [1:0] job_kind_reg
 );
 
     localparam int IDS = 1 << `CPO_FID_W;
+    localparam logic [1:0] JOB_IDLE = 2'd0;
+    localparam logic [1:0] JOB_LOOK = 2'd1;
+    localparam logic [1:0] KIND_DELIVER = 2'd0;
+    localparam logic [1:0] KIND_DISCARD = 2'd3;
+
+    default clocking cb @(posedge clk);
+    endclocking
+
+    // Take the reset as sampled at the edge, because it is synchronous
+    // verilog_format: off
+    default disable iff (!$sampled(rst_n));
+    // verilog_format: on
 
     int open_reads[IDS];
     logic [$clog2(ENTRIES):0] used;
+    logic [$clog2(ENTRIES):0] used_seen;
     logic log_answer;
     logic fabric_answer;
+    logic load_unretired;
+    logic keep_expected;
+    logic keep_seen;
+    logic commit_seen;
+    logic pending_seen;
+    logic record_seen;
 
     assign log_answer = sel_log && s_axi_rvalid && s_axi_rready;
     assign fabric_answer = !sel_log && s_axi_rvalid && s_axi_rready && s_axi_rlast;
@@ -62,7 +85,7 @@ module cpo_log_sva #(
         end else begin
             for (int id = 0; id < IDS; id++) begin
                 open_reads[id] <= open_reads[id] + ((ar_pass && (m_axi_arid == id)) ? 1 : 0) -
-                    (((fabric_answer || (log_answer && (job_kind_reg == 2'd0))) &&
+                    (((fabric_answer || (log_answer && (job_kind_reg == KIND_DELIVER))) &&
                       (s_axi_rid == id)) ? 1 : 0);
             end
         end
@@ -70,69 +93,109 @@ module cpo_log_sva #(
 
     assign used = tail_reg - base_reg;
 
+    // Follow the primary's newest device load from its issue or replay to its retirement
+    always @(posedge clk) begin
+        if (!rst_n || !lock_active) begin
+            load_unretired <= 1'b0;
+        end else if ((ar_pass && head_device) || (job_take_ar && !gate_discard)) begin
+            load_unretired <= 1'b1;
+        end else if (|pri_ret_valid) begin
+            load_unretired <= 1'b0;
+        end
+    end
+
+    // Remember each commit and the entry it should keep
+    assign keep_expected = load_unretired && (used != 0) && !pend_valid_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            commit_seen <= 1'b0;
+            pending_seen <= 1'b0;
+            record_seen <= 1'b0;
+            keep_seen <= 1'b0;
+            used_seen <= '0;
+        end else begin
+            commit_seen <= epoch_commit && lock_active;
+            pending_seen <= pend_valid_reg;
+            record_seen <= record;
+            keep_seen <= keep_expected;
+            used_seen <= used;
+        end
+    end
+
     // Check the pointer order
     a_used_range :
-    assert property (@(posedge clk) disable iff (!rst_n) used <= ENTRIES);
+    assert property (used <= ENTRIES);
 
     a_deliver_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ((deliver_reg - base_reg) <= used) && ((answered_reg - base_reg) <= used));
+    assert property ((deliver_reg - base_reg) <= used);
 
     a_replay_order :
-    assert property (@(posedge clk) disable iff (!rst_n) (replay_reg - base_reg) <= used);
+    assert property ((replay_reg - base_reg) <= used);
 
     a_never_overfull :
-    assert property (@(posedge clk) disable iff (!rst_n) !(record_beat && full));
+    assert property (!(record_beat && full));
+
+    // Check the commit rule
+    a_commit_keeps_waiting :
+    assert property (commit_seen && !pending_seen |-> used == (keep_seen ? 1 : 0));
+
+    a_commit_behind_fabric :
+    assert property (commit_seen && pending_seen |-> used == (record_seen ? 1 : 0));
+
+    a_commit_only_frees :
+    assert property (commit_seen |-> used <= used_seen + (record_seen ? 1 : 0));
+
+    // Check responses never wait for a commit
+    a_deliver_at_once :
+    assert property ((job_state_reg == JOB_IDLE) && (deliver_reg != tail_reg) |=>
+        job_state_reg == JOB_LOOK);
+
+    a_request_when_full :
+    assert property (log_ckpt_req |-> $past(full));
 
     // Check the read data handshake toward the gate
     a_r_hold :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid &&
-            $stable(
+    assert property (s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
         {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}
     ));
 
     a_ar_hold :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
-        m_axi_arid
-    ));
+    assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(m_axi_arid));
 
     // Check a log answer never overtakes an older read of its ID
     a_answer_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        log_answer |-> open_reads[s_axi_rid] == ((job_kind_reg == 2'd0) ? 1 : 0));
+    assert property (log_answer |->
+        open_reads[s_axi_rid] == ((job_kind_reg == KIND_DELIVER) ? 1 : 0));
 
-    // Check replays stay off the fabric
+    // Check replays and discarded reads stay off the fabric
     a_replay_off_fabric :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        m_axi_arvalid && !offer_ar_reg && head_device && lock_active |-> !log_replaying);
+    assert property (m_axi_arvalid && !offer_ar_reg && head_device && lock_active |->
+        !log_replaying && !gate_discard);
 
     a_device_single_beat :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        s_axi_arvalid && lock_active && !s_axi_arcache[`CPO_CACHE_MODIFIABLE] |->
-            s_axi_arlen == '0);
+    assert property (s_axi_arvalid && lock_active && !s_axi_arcache[`CPO_CACHE_MODIFIABLE] |->
+        s_axi_arlen == '0);
 
     // Check status outputs
     a_fault_pulse :
-    assert property (@(posedge clk) disable iff (!rst_n) log_fault |=> !log_fault);
+    assert property (log_fault |=> !log_fault);
 
     a_fault_cause :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        log_fault |-> (log_fault_cause == `CPO_CAUSE_REPLAY_DIVERGE) ||
-            (log_fault_cause == `CPO_CAUSE_REPLAY_UNUSED));
+    assert property (log_fault |-> (log_fault_cause == `CPO_CAUSE_REPLAY_DIVERGE) ||
+        (log_fault_cause == `CPO_CAUSE_REPLAY_UNUSED));
 
     a_replaying_in_lock :
-    assert property (@(posedge clk) disable iff (!rst_n) log_replaying |-> lock_active);
+    assert property (log_replaying |-> lock_active);
 
     a_request_in_lock :
-    assert property (@(posedge clk) disable iff (!rst_n) log_ckpt_req |-> $past(lock_active));
+    assert property (log_ckpt_req |-> $past(lock_active));
 
     a_reset_closed :
-    assert property (@(posedge clk) !rst_n |-> !s_axi_arready && !s_axi_rvalid);
+    assert property (disable iff (1'b0) !rst_n |-> !s_axi_arready && !s_axi_rvalid);
 
     a_outputs_known :
-    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+    assert property (!$isunknown(
         {
             log_room,
             log_ckpt_req,
@@ -146,15 +209,25 @@ module cpo_log_sva #(
     ));
 
     c_replay :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        sel_log && s_axi_rvalid && s_axi_rready && log_replaying);
+    cover property (log_answer && log_replaying);
 
     c_diverge :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        log_fault && (log_fault_cause == `CPO_CAUSE_REPLAY_DIVERGE));
+    cover property (log_fault && (log_fault_cause == `CPO_CAUSE_REPLAY_DIVERGE));
 
     c_room_low :
-    cover property (@(posedge clk) disable iff (!rst_n) !log_room);
+    cover property (!log_room);
+
+    c_commit_keep :
+    cover property (epoch_commit && lock_active && keep_expected && (used > 1));
+
+    c_commit_free :
+    cover property (epoch_commit && lock_active && !load_unretired && (used != 0));
+
+    c_commit_in_flight :
+    cover property (epoch_commit && lock_active && pend_valid_reg);
+
+    c_discard_answer :
+    cover property (log_answer && (job_kind_reg == KIND_DISCARD));
 
 endmodule
 
@@ -163,6 +236,7 @@ bind cpo_log cpo_log_sva #(
 ) u_log_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .pri_ret_valid(pri_ret_valid),
     .s_axi_arid(s_axi_arid),
     .s_axi_arlen(s_axi_arlen),
     .s_axi_arcache(s_axi_arcache),
@@ -189,13 +263,16 @@ bind cpo_log cpo_log_sva #(
     .base_reg(base_reg),
     .tail_reg(tail_reg),
     .deliver_reg(deliver_reg),
-    .answered_reg(answered_reg),
     .replay_reg(replay_reg),
     .record_beat(record_beat),
+    .record(record),
     .full(full),
+    .pend_valid_reg(pend_valid_reg),
     .ar_pass(ar_pass),
     .head_device(head_device),
     .offer_ar_reg(offer_ar_reg),
+    .job_take_ar(job_take_ar),
     .sel_log(sel_log),
+    .job_state_reg(job_state_reg),
     .job_kind_reg(job_kind_reg)
 );
