@@ -114,6 +114,7 @@ module cpo_regs (
     reg static_error_reg;
     reg [DATA_W-1:0] rdata_reg;
     reg [DATA_W-1:0] cycle_reg;
+    reg [DATA_W-1:0] cycle_ahead_reg;
     reg fault_ok_reg;
     reg fault_fatal_reg;
 
@@ -159,7 +160,7 @@ module cpo_regs (
         case (s_apb_paddr)
             `CPO_REG_ID: common_rdata = `CPO_ID_VALUE;
             `CPO_REG_VERSION: common_rdata = `CPO_VERSION_VALUE;
-            `CPO_REG_CYCLE: common_rdata = cycle_reg;
+            `CPO_REG_CYCLE: common_rdata = cycle_ahead_reg;
             `CPO_REG_FAULT_SUMMARY: begin
                 common_rdata[`CPO_PAIRS-1:0] = fault_valid;
                 common_rdata[SUMMARY_FAULT_O_LSB+:2] = fault_o;
@@ -232,11 +233,15 @@ module cpo_regs (
     end
 
     // Count cycles
+    // Read data is taken in the setup cycle, so a read returns the count one
+    // ahead, which is the value in its access cycle.
     always @(posedge clk) begin
         if (!rst_n) begin
             cycle_reg <= {DATA_W{1'b0}};
+            cycle_ahead_reg <= {{(DATA_W - 1) {1'b0}}, 1'b1};
         end else begin
-            cycle_reg <= cycle_reg + 1'b1;
+            cycle_reg <= cycle_ahead_reg;
+            cycle_ahead_reg <= cycle_ahead_reg + 1'b1;
         end
     end
 
