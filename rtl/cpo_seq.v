@@ -198,7 +198,7 @@ module cpo_seq (
                 `CPO_PH_EN_DRAIN, `CPO_PH_CK_DRAIN, `CPO_PH_FC_DRAIN: phase_class = `CPO_TMO_DRAIN;
                 `CPO_PH_EN_FLUSH, `CPO_PH_RB_FLUSH, `CPO_PH_EX_FLUSH, `CPO_PH_FC_FLUSH:
                 phase_class = `CPO_TMO_FLUSH;
-                `CPO_PH_SPLIT: phase_class = `CPO_TMO_GATE;
+                `CPO_PH_SPLIT, `CPO_PH_LOCK: phase_class = `CPO_TMO_GATE;
                 default: phase_class = `CPO_TMO_STATE;
             endcase
         end
@@ -221,7 +221,8 @@ module cpo_seq (
     always @* begin
         case (phase_reg)
             `CPO_PH_SPLIT: timer_run = gate_wait_reg && !gate_empty;
-            `CPO_PH_LOCK, `CPO_PH_FAULT, `CPO_PH_EN_RELEASE, `CPO_PH_CK_RELEASE,
+            `CPO_PH_LOCK: timer_run = log_replaying;
+            `CPO_PH_FAULT, `CPO_PH_EN_RELEASE, `CPO_PH_CK_RELEASE,
             `CPO_PH_RB_RELEASE, `CPO_PH_EX_RELEASE, `CPO_PH_FC_RELEASE:
             timer_run = 1'b0;
             default: timer_run = 1'b1;
@@ -277,8 +278,10 @@ module cpo_seq (
                 fault_cause_now = `CPO_CAUSE_RETRY_LIMIT;
                 fault_detail_now = rb_detail_reg;
             end else if (tmo_expired) begin
+                // Bound a replay that the program never finishes, because checkpoints
+                // wait for it and so the unused-entry check at commit can't fire.
                 fault_now = 1'b1;
-                fault_cause_now = tmo_cause;
+                fault_cause_now = (phase_reg == `CPO_PH_LOCK) ? `CPO_CAUSE_REPLAY_UNUSED : tmo_cause;
             end
         end
     end
@@ -359,6 +362,8 @@ module cpo_seq (
             cmp_enable_next = 1'b0;
             freeze_next = 1'b1;
             align_cancel = 1'b1;
+            // Cancel a commit that the checkpoint unit still has pending
+            rb_start_next = (phase_reg == `CPO_PH_CK_COMPARE);
             fault_event_next = 1'b1;
             fault_cause_next = fault_cause_now;
             fault_detail_next = fault_detail_now;
