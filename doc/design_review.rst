@@ -1,0 +1,155 @@
+Design review
+=============
+
+Each row is a case that broke the architecture as first planned, with the fix
+now in the design and the test that would have failed before it. Tests named
+``gate.<name>`` are in the gated write buffer's unit testbench (``dv/unit/gate``)
+and run at LINES = 256 and LINES = 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 9 29 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - ID 1 writes X = a into line 5 and gets B, ID 2 writes X = b into line 6
+       and gets B, then ID 1 writes X = c, which merges into line 5 as ID 1's
+       youngest line. A forwarded read returns b and memory ends at b.
+     - critical
+     - A write merges only into the youngest line of all, and only while it is
+       open.
+     - ``gate.merge_youngest``. Top-level test and proof not yet written.
+   * - 2
+     - X = 1 under ID 1, B from the gate, then X = 2 under ID 2. The fabric
+       completes ID 2 first and X ends at 1. A device DATA and GO pair can
+       arrive GO first.
+     - critical
+     - Every normal line of a pair drains under fabric ID 0. A device line
+       issues only after every older line has its B, and nothing younger until
+       its own B.
+     - ``gate.cross_id_order`` (fabric reorders IDs, final memory checked),
+       ``gate.device_write_order``.
+   * - 3
+     - A device read is in flight when an interval checkpoint starts. Its R is
+       logged in the closing epoch and freed at commit, so a rollback in the
+       next epoch reads the device twice, or the load retires while drained and
+       tears the image.
+     - critical
+     - A drained core in lock mode keeps its waiting device load un-retired
+       until ``drain_req`` falls. The log keeps that read as the first entry of
+       the new epoch.
+     - Not yet written (slow device read across a checkpoint, divergence in the
+       next epoch, device pops counted).
+   * - 4
+     - A diverged checker issues an AR the primary never made and its flush
+       never completes. The primary's last responses reach the checker after
+       the rollback. Clearing the delay line after the restore costs 6 cycles
+       over N + 64.
+     - critical
+     - During a rollback the checker is cut off the delay line and a responder
+       answers its outstanding requests. The delay line clears at the flush
+       request.
+     - Not yet written (divergence with a request on one core only, rollback
+       time measured).
+   * - 5
+     - At skew 16 an interrupt reaches the checker 16 cycles after the
+       primary. A state read in that window mismatches, and at retry limit 0
+       the pair faults. The entry verify fails the same way.
+     - major
+     - Interrupt levels to both cores are frozen from the drain request until
+       release.
+     - Not yet written (interrupts toggling during compare and verify at skew
+       16, retry limit 0).
+   * - 6
+     - Watermark 100 with two interleaved store streams: the open epoch holds
+       192 lines and the store buffer cannot empty into the 64 free lines, so
+       ``drain_ack`` never rises.
+     - critical
+     - A drain discards un-retired work. The open limit is 176 lines with an
+       80-line reserve, and an assertion checks the sum.
+     - ``gate.watermark``, ``gate.open_limit`` (trigger points and full
+       stall). Top-level test at the maximum store rate not yet written.
+   * - 7
+     - A store is open, a device read is held, and a younger normal miss waits
+       behind it, so the drain hangs. Let past under the same ID, its R returns
+       before the device data.
+     - critical
+     - The held device read waits in a side slot that normal reads pass.
+       Responses the gate or log makes itself wait behind older reads of the
+       same ID.
+     - ``gate.device_read_order`` with per-ID R order checked on every test.
+   * - 8
+     - A device write sits in the epoch that the exit commits, behind many
+       lines. The released primary reads the device status and reaches the
+       device first.
+     - major
+     - After an exit every access still goes through the gate until it is
+       empty, and device reads wait for empty.
+     - ``gate.post_exit_drain``.
+   * - 9
+     - An entry queued behind an exit waits for the gate to empty, about 976
+       cycles over 2N + 64.
+     - major
+     - An entry does not wait. Its open epoch queues behind the committed
+       lines.
+     - ``gate.post_exit_drain`` (re-entry while draining). Entry time at the
+       top not yet written.
+   * - 10
+     - Single-beat stores that never merge need a line read every cycle, and a
+       load matching k versions stalls the drain for k cycles.
+     - major
+     - Two banks by line index bit 0. The drain has priority and forwarding
+       reads the other bank.
+     - ``gate.stream_forward`` (release rate measured at one beat a cycle).
+   * - 11
+     - The self-test masks all of ``mismatch`` in its cycle, so a real
+       difference on a ready bit or an ack in that cycle is lost.
+     - major
+     - Per-lane flags in stage 2. The self-test uses a lane idle on both sides
+       and masks that lane alone.
+     - Not yet written (ready-bit mismatch in a self-test cycle).
+   * - 12
+     - A faulty device AR reaches the device before the comparator flags it,
+       and the device state can't be rolled back.
+     - critical
+     - In lock mode a device read is held at least skew + 3 cycles after it is
+       taken. A rollback meanwhile answers it with zero data.
+     - ``gate.device_read_hold``, ``gate.discard_state``.
+   * - 13
+     - In split mode a drained core keeps an issued device load un-retired, so
+       an entry copies a state that is waiting on a read.
+     - major
+     - With the control word bit 0 clear the core completes and retires the
+       load before raising ``drain_ack``.
+     - Not yet written (core model rule, device read during an entry drain).
+   * - 14
+     - After a rollback a checkpoint or a new interrupt level during replay
+       changes the re-executed path, so logged reads go unused.
+     - major
+     - While replay entries remain, checkpoints and new interrupt levels are
+       deferred.
+     - Not yet written.
+   * - 15
+     - After an exit a new write from the released cores could pass the
+       committed lines, and an exclusive could meet gated lines.
+     - major
+     - The gate takes no write until it is empty and every B is back. Reads are
+       forwarded, device reads wait.
+     - ``gate.post_exit_drain``.
+   * - 16
+     - The fault-clear sequence did not say which PC each core restarts at.
+     - minor
+     - Both cores are flushed, both control words cleared, the primary starts
+       at PBOOT and the checker at BOOT, released together in split mode.
+     - Not yet written.
+   * - 17
+     - A lock-mode epoch with a few stores and no further retirement never
+       reaches a trigger, so its writes never leave.
+     - major
+     - An idle checkpoint runs when the open epoch holds a line and nothing has
+       retired for 2^IDLE cycles.
+     - Not yet written.
