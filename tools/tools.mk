@@ -19,3 +19,10 @@ tools-check:
 	    command -v $$tool > /dev/null || { echo "tools: $$tool is missing, so the checks can't run"; exit 1; }; \
 	done
 	@echo "tools: team tools found"
+
+# Run one test on a mutated copy of rtl/; the mutant runner fills in the braces
+MUTANT_TOP_RUN = $(SIM_TOOL) sim --cache {work}/cache -I{rtl} -Idv/tb -f {rtl_f} -f $(SVA_F) -f $(TB_F) \
+    --top tb_top --seed 1 +TEST={test} +SEED=1
+MUTANT_GATE_RUN = $(SIM_TOOL) sim --cache {work}/cache -I{rtl} -f {gate_f} --top tb_gate --seed 1 \
+    +TEST={test} +SEED=1
+SIM_GATE_RUN = $(SIM_TOOL) sim --cache $(BUILD)/sim-gate-cache -Irtl -f $(GATE_TB_F) --top tb_gate --seed {seed}
