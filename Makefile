@@ -1,0 +1,124 @@
+# Chirripo-DCLS build, lint and test
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+SEEDS ?= 1,2
+RTL_F := rtl/cpo_top.f
+SVA_F := dv/sva/sva.f
+TB_F := dv/tb/tb.f
+TESTS := dv/tests/tests.txt
+KNOWN := dv/tests/known_issues.txt
+GATE_TB_F := dv/unit/gate/tb.f
+GATE_TESTS := dv/unit/gate/tests.txt
+GATE_KNOWN := dv/unit/gate/known_issues.txt
+VERILATOR ?= verilator
+IVERILOG ?= iverilog
+SLANG ?= slang
+
+include tools/tools.mk
+include tools/synth.mk
+
+.PHONY: all lint test elab mutants mutants-draw model clean \
+        lint-verilator lint-slang test-verilator test-icarus test-sim test-gate test-gate-sim
+
+all: lint test elab
+
+# Lint every shipped build
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@echo "lint: verilator, behavioral RAM build"
+	$(VERILATOR) --lint-only -Wall -Irtl -f $(RTL_F) --top-module cpo_top
+	@echo "lint: verilator, ASAP7 macro build"
+	$(VERILATOR) --lint-only -Wall -Irtl -DCPO_ASAP7 -f $(RTL_F) -f dv/models/models.f --top-module cpo_top
+	@echo "lint: verilator passed"
+
+# Slang waivers:
+#   arith-op-mismatch: an index times a width macro (integer) selects a packed lane, as intended
+#   unused-but-set-net: ports of a sub-module that this configuration leaves unread
+#   unused-port: PPROT is accepted and ignored, because every register is open to every master
+SLANG_FLAGS := -Weverything -Werror -Wno-arith-op-mismatch -Wno-unused-but-set-net -Wno-unused-port
+
+lint-slang:
+	@echo "lint: slang, behavioral RAM build"
+	$(SLANG) -Irtl -f $(RTL_F) --top cpo_top $(SLANG_FLAGS)
+	@echo "lint: slang, ASAP7 macro build"
+	$(SLANG) -Irtl -DCPO_ASAP7 -f $(RTL_F) -f dv/models/models.f --top cpo_top $(SLANG_FLAGS)
+	@echo "lint: slang passed"
+
+# Self-checking tests
+test: test-sim test-gate-sim test-verilator test-gate test-icarus
+
+$(BUILD)/vl/Vtb_top: $(shell cat $(RTL_F) $(SVA_F) $(TB_F) 2>/dev/null | grep -v '^[-+]') $(wildcard rtl/*.vh)
+	@echo "test: building the top-level testbench with verilator"
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+	    -Irtl -Idv/tb -f $(RTL_F) -f $(SVA_F) -f $(TB_F) --top-module tb_top \
+	    --Mdir $(BUILD)/vl -o Vtb_top > $(BUILD)/vl.build.log 2>&1 || \
+	    (tail -40 $(BUILD)/vl.build.log; exit 1)
+
+test-verilator: | $(BUILD)
+	@$(MAKE) --no-print-directory $(BUILD)/vl/Vtb_top
+	python3 scripts/run_tests.py --label "test (verilator)" --tests $(TESTS) --known $(KNOWN) \
+	    --seeds $(SEEDS) --jobs $(JOBS) --logs $(BUILD)/logs/vl \
+	    --run "$(BUILD)/vl/Vtb_top +TEST={test} +SEED={seed}"
+
+$(BUILD)/gate/Vtb_gate: $(shell cat $(GATE_TB_F) 2>/dev/null | grep -v '^[-+]') $(wildcard rtl/*.v rtl/*.vh)
+	@echo "test: building the gate testbench with verilator"
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+	    --unroll-count 4 --output-split 3000 --output-split-cfuncs 300 \
+	    -Irtl -f $(GATE_TB_F) --top-module tb_gate --Mdir $(BUILD)/gate -o Vtb_gate \
+	    > $(BUILD)/gate.build.log 2>&1 || (tail -40 $(BUILD)/gate.build.log; exit 1)
+
+test-gate: | $(BUILD)
+	@$(MAKE) --no-print-directory $(BUILD)/gate/Vtb_gate
+	python3 scripts/run_tests.py --label "test (gate unit)" --tests $(GATE_TESTS) \
+	    --known $(GATE_KNOWN) --seeds $(SEEDS) --jobs $(JOBS) --logs $(BUILD)/logs/gate \
+	    --run "$(BUILD)/gate/Vtb_gate +TEST={test} +SEED={seed}"
+
+# Icarus has no concurrent assertions, so the bound checkers stay out of this build
+ICARUS_TESTS ?= $(shell grep -v '^\#' dv/tests/smoke.txt 2>/dev/null | tr '\n' ',' | sed 's/,$$//')
+
+test-icarus: | $(BUILD)
+	@echo "test: building the top-level testbench with icarus"
+	$(IVERILOG) -g2012 -Irtl -Idv/tb -f $(RTL_F) -f $(TB_F) -s tb_top -o $(BUILD)/tb_top.vvp
+	python3 scripts/run_tests.py --label "test (icarus)" --tests $(TESTS) --known $(KNOWN) \
+	    --only "$(ICARUS_TESTS)" --seeds 1 --jobs $(JOBS) --logs $(BUILD)/logs/icarus \
+	    --run "vvp -n $(BUILD)/tb_top.vvp +TEST={test} +SEED={seed}"
+
+test-sim: | $(BUILD)
+	python3 scripts/run_tests.py --label "test (team simulator)" --tests $(TESTS) --known $(KNOWN) \
+	    --seeds $(SEEDS) --jobs $(JOBS) --logs $(BUILD)/logs/sim \
+	    --run "$(SIM_RUN) +TEST={test} +SEED={seed}"
+
+test-gate-sim: | $(BUILD)
+	python3 scripts/run_tests.py --label "test (gate unit, team simulator)" --tests $(GATE_TESTS) \
+	    --known $(GATE_KNOWN) --seeds $(SEEDS) --jobs $(JOBS) --logs $(BUILD)/logs/gate-sim \
+	    --run "$(SIM_GATE_RUN) +TEST={test} +SEED={seed}"
+
+# Structural checks of the whole design
+elab: | $(BUILD)
+	@echo "elab: reading the whole design for latches, loops and bad nets"
+	$(ELAB_CMD)
+	@echo "elab: ASAP7 macro build"
+	$(ELAB_ASAP7_CMD)
+	@echo "elab: passed"
+
+# Planted faults, applied to a copy
+mutants: | $(BUILD)
+	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --enabled dv/mutants/enabled.txt \
+	    --work $(BUILD)/mutants --jobs $(JOBS) --top-run "$(MUTANT_TOP_RUN)" --gate-run "$(MUTANT_GATE_RUN)"
+
+mutants-draw:
+	python3 dv/mutants/draw_mutants.py --table dv/mutants/mutants.tsv
+
+# Protocol models, outside CI
+model:
+	@command -v rumur > /dev/null || { apt-get update && apt-get install -y rumur; }
+	bash model/run.sh
+
+$(BUILD):
+	mkdir -p $(BUILD)
+
+clean:
+	rm -rf $(BUILD)

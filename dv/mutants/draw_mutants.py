@@ -1,0 +1,127 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults and append them to the mutant table."""
+
+import argparse
+import os
+import re
+import subprocess
+import tempfile
+
+SKIP_FILES = {"cpo_top.v", "cpo_pair.v"}
+CONTROL_WORDS = re.compile(
+    r"\b(if|case)\b|state|phase|valid|ready|_req|_ack|ptr|count|full|empty|done|start|busy|"
+    r"_en\b|pending|grant|lock|commit|discard|retry|timeout")
+
+# Fixed operator list, tried in this order from a drawn starting point
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("true-to-false", r"1'b1", "1'b0"),
+    ("false-to-true", r"1'b0", "1'b1"),
+    ("drop-bitwise-not", r"~(?=[\w(])", ""),
+    ("drop-logical-not", r"!(?=[\w(])", ""),
+    ("lt-to-le", r"(?<=[\w)\]]) < (?=[\w(])", " <= "),
+    ("gt-to-ge", r"(?<=[\w)\]]) > (?=[\w(])", " >= "),
+    ("plus-one-to-two", r"\+ 1(?=\b|'d1)", "+ 2"),
+    ("bitand-to-bitor", r"(?<![&])&(?![&])", "|"),
+    ("xor-to-and", r"\^", "&"),
+]
+
+
+def candidate_lines(rtl_dir):
+    lines = []
+    for name in sorted(os.listdir(rtl_dir)):
+        if not name.endswith(".v") or name in SKIP_FILES:
+            continue
+        path = os.path.join(rtl_dir, name)
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                code = text.split("//", 1)[0]
+                stripped = code.strip()
+                if not stripped or stripped.startswith(("input", "output", "wire ", "reg ",
+                                                        "localparam", "parameter", "`",
+                                                        "module", "end", "assert", "cover")):
+                    continue
+                if "=" not in code and "if" not in code:
+                    continue
+                lines.append((name, number, text.rstrip("\n")))
+    return lines
+
+
+def shuffled(items, seed):
+    # Draw with shuf from a fixed random source so the table can be drawn again
+    with tempfile.NamedTemporaryFile("wb", delete=False) as source:
+        source.write((seed * 100000).encode()[:1 << 20])
+        source_path = source.name
+    text = "\n".join(str(index) for index in range(len(items))) + "\n"
+    result = subprocess.run(["shuf", f"--random-source={source_path}"], input=text.encode(),
+                            stdout=subprocess.PIPE, check=True)
+    os.unlink(source_path)
+    return [items[int(index)] for index in result.stdout.decode().split()]
+
+
+def mutate(text, start):
+    for offset in range(len(OPERATORS)):
+        name, pattern, replacement = OPERATORS[(start + offset) % len(OPERATORS)]
+        code, sep, comment = text.partition("//")
+        if re.search(pattern, code):
+            return name, re.sub(pattern, replacement, code, count=1) + sep + comment
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--rtl", default="rtl")
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", default="chirripo-mutants-1")
+    args = parser.parse_args()
+
+    existing = set()
+    next_id = 1
+    if os.path.exists(args.table):
+        with open(args.table) as handle:
+            for row in handle:
+                if row.startswith(("#", "id\t")) or not row.strip():
+                    continue
+                fields = row.rstrip("\n").split("\t")
+                existing.add((fields[2], int(fields[3])))
+                next_id = max(next_id, int(fields[0]) + 1)
+
+    candidates = [line for line in candidate_lines(args.rtl) if line[:2] not in existing]
+    control = [line for line in candidates if CONTROL_WORDS.search(line[2])]
+    data = [line for line in candidates if not CONTROL_WORDS.search(line[2])]
+    print(f"draw: {len(control)} control and {len(data)} data lines to draw from")
+
+    rows = []
+    for group, pool, want in (("control", control, args.count // 2),
+                              ("data", data, args.count - args.count // 2)):
+        taken = 0
+        for position, (name, number, text) in enumerate(shuffled(pool, args.seed + group)):
+            if taken == want:
+                break
+            result = mutate(text, position)
+            if result is None:
+                continue
+            operator, new_text = result
+            unit = name[:-2]
+            rows.append((unit, name, number, group, operator, text.strip(), new_text.strip()))
+            taken += 1
+        print(f"draw: {taken} {group} lines drawn")
+
+    write_header = not os.path.exists(args.table)
+    with open(args.table, "a") as handle:
+        if write_header:
+            handle.write("# Deliberate test bugs: each row is a one-line fault planted in a copy of rtl/,\n")
+            handle.write("# never in the product. The named test must fail on the copy.\n")
+            handle.write("id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\twaiver\n")
+        for unit, name, number, group, operator, old, new in rows:
+            handle.write(f"{next_id}\t{unit}\t{name}\t{number}\t{group}\t{operator}\t{old}\t{new}\t-\t-\n")
+            next_id += 1
+    print(f"draw: {len(rows)} rows added to {args.table}")
+
+
+if __name__ == "__main__":
+    main()
