@@ -1205,7 +1205,7 @@ The APB block is 4 KB with 32-bit registers and no wait states. A common block
 sits at 0x000 and pair p's block at 0x100 + 0x100 x p. PSLVERR is returned, and
 nothing changes, for:
 
-* an unmapped address;
+* a read or write of an unmapped address (a read returns 0);
 * a write to a read-only register;
 * a write with PSTRB other than 4'b1111;
 * a setting outside its range, or with any bit set outside its fields;
@@ -1215,7 +1215,7 @@ nothing changes, for:
 * a FAULT_CLEAR write while the pair is not in ``CPO_PH_FAULT``, or of any
   value other than 1.
 
-Unmapped reads and reads of FAULT_CLEAR return 0 without an error. Shadowed
+Reads of FAULT_CLEAR return 0 without an error. Shadowed
 settings keep two copies. A write updates the written copy, which reads back,
 and the entry start copies every written value to the active copy that the
 pair uses. At reset both copies hold the reset value. BOOT and PBOOT are taken
