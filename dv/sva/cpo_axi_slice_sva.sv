@@ -42,8 +42,10 @@ module cpo_axi_slice_sva #(
     assert property (m_valid && !m_ready |=> m_valid && $stable(m_data));
 
     // Check order, data and the two-entry limit
+    // Compare with case equality, because a beat can carry unknown bits that the sender leaves
+    // undefined (W bytes with the strobe low) and the slice must pass them on unchanged.
     a_m_data :
-    assert property (m_valid |-> m_data == model_queue[0]);
+    assert property (m_valid |-> model_queue.size() != 0 && m_data === model_queue[0]);
 
     a_occupancy :
     assert property (model_queue.size() == 32'(m_valid) + 32'(!s_ready));

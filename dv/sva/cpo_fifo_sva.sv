@@ -53,8 +53,10 @@ module cpo_fifo_sva #(
     assert property (out_valid == (level != 0));
 
     // Check order and data
+    // Compare with case equality, because unknown bits that the writer leaves undefined must come
+    // out unchanged.
     a_out_data :
-    assert property (out_valid |-> out_data == model_queue[0]);
+    assert property (out_valid |-> model_queue.size() != 0 && out_data === model_queue[0]);
 
     // Check the output is held until taken
     a_out_stable :

@@ -52,182 +52,179 @@ module cpo_seq_sva (
     assign align_phase = (st_phase == `CPO_PH_EN_COPY) || (st_phase == `CPO_PH_EX_WRITE) ||
         (st_phase == `CPO_PH_FC_WRITE);
 
+    default clocking cb @(posedge clk);
+    endclocking
+
+    // Take the reset as sampled at the edge, because it is synchronous
+    // verilog_format: off
+    default disable iff (!$sampled(rst_n));
+    // verilog_format: on
+
     always @(posedge clk) log_replaying_q <= log_replaying;
 
     // Check settings and requests from the register file
     for (genvar timer_class = 0; timer_class < 4; timer_class++) begin : g_tmo_range
         a_tmo_range :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (
             (cfg_tmo_log[timer_class*`CPO_TMO_LOG_W+:`CPO_TMO_LOG_W] >= `CPO_TMO_LOG_MIN) &&
             (cfg_tmo_log[timer_class*`CPO_TMO_LOG_W+:`CPO_TMO_LOG_W] <= `CPO_TMO_LOG_MAX));
     end
 
     a_request_mode :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (
         mode_req_valid |-> (mode_req_mode == `CPO_MODE_SPLIT) || (mode_req_mode == `CPO_MODE_LOCK));
 
     // Check the request queue
     a_ready_in_reset :
-    assert property (@(posedge clk) !rst_n |-> !mode_req_ready);
+    assert property (disable iff (1'b0) !rst_n |-> !mode_req_ready);
 
     a_ready_rule :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        mode_req_ready == (!st_queued && (st_mode != `CPO_MODE_FAULT)));
+    assert property (mode_req_ready == (!st_queued && (st_mode != `CPO_MODE_FAULT)));
 
     a_busy_request_queued :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (
         mode_req_valid && mode_req_ready && !steady_phase && !fault_event
         |=> st_queued || (st_mode == `CPO_MODE_FAULT));
 
     a_queue_kept :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        st_queued && !steady_phase |=> st_queued || (st_mode == `CPO_MODE_FAULT));
+    assert property (st_queued && !steady_phase |=> st_queued || (st_mode == `CPO_MODE_FAULT));
 
     // Check one-cycle pulses
     a_pulse_align_start :
-    assert property (@(posedge clk) disable iff (!rst_n) align_start |=> !align_start);
+    assert property (align_start |=> !align_start);
     a_pulse_ckpt_start :
-    assert property (@(posedge clk) disable iff (!rst_n) ckpt_start |=> !ckpt_start);
+    assert property (ckpt_start |=> !ckpt_start);
     a_pulse_ckpt_restore :
-    assert property (@(posedge clk) disable iff (!rst_n) ckpt_restore |=> !ckpt_restore);
+    assert property (ckpt_restore |=> !ckpt_restore);
     a_pulse_rb_start :
-    assert property (@(posedge clk) disable iff (!rst_n) rb_start |=> !rb_start);
+    assert property (rb_start |=> !rb_start);
     a_pulse_cfg_load :
-    assert property (@(posedge clk) disable iff (!rst_n) cfg_load |=> !cfg_load);
+    assert property (cfg_load |=> !cfg_load);
     a_pulse_ev_ckpt :
-    assert property (@(posedge clk) disable iff (!rst_n) ev_ckpt |=> !ev_ckpt);
+    assert property (ev_ckpt |=> !ev_ckpt);
     a_pulse_ev_rollback :
-    assert property (@(posedge clk) disable iff (!rst_n) ev_rollback |=> !ev_rollback);
+    assert property (ev_rollback |=> !ev_rollback);
     a_pulse_ev_entry :
-    assert property (@(posedge clk) disable iff (!rst_n) ev_entry |=> !ev_entry);
+    assert property (ev_entry |=> !ev_entry);
     a_pulse_ev_exit :
-    assert property (@(posedge clk) disable iff (!rst_n) ev_exit |=> !ev_exit);
+    assert property (ev_exit |=> !ev_exit);
     a_pulse_fault_event :
-    assert property (@(posedge clk) disable iff (!rst_n) fault_event |=> !fault_event);
+    assert property (fault_event |=> !fault_event);
 
     // Check handshake order with the cores
     a_flush_under_drain_p :
-    assert property (@(posedge clk) disable iff (!rst_n) flush_req_p |-> drain_req_p);
+    assert property (flush_req_p |-> drain_req_p);
 
     a_flush_under_drain_c :
-    assert property (@(posedge clk) disable iff (!rst_n) flush_req_c && chk_direct |-> drain_req_c);
+    assert property (flush_req_c && chk_direct |-> drain_req_c);
 
     a_flush_held_p :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        flush_req_p && !core_flush_ack[0] |=> flush_req_p);
+    assert property (flush_req_p && !core_flush_ack[0] |=> flush_req_p);
 
     a_flush_held_c :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        flush_req_c && chk_direct && !core_flush_ack[1] |=> flush_req_c);
+    assert property (flush_req_c && chk_direct && !core_flush_ack[1] |=> flush_req_c);
 
     a_freeze_while_drained :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        drain_req_p || (chk_direct && drain_req_c) |-> irq_freeze);
+    assert property (drain_req_p || (chk_direct && drain_req_c) |-> irq_freeze);
 
     // Check control invariants
     a_compare_only_locked :
-    assert property (@(posedge clk) disable iff (!rst_n) cmp_enable |-> lock_active);
+    assert property (cmp_enable |-> lock_active);
 
     a_cut_is_direct :
-    assert property (@(posedge clk) disable iff (!rst_n) chk_cut |-> chk_direct);
+    assert property (chk_cut |-> chk_direct);
 
     a_direct_outside_lock :
-    assert property (@(posedge clk) disable iff (!rst_n) !lock_active |-> chk_direct);
+    assert property (!lock_active |-> chk_direct);
 
     a_lock_mode :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (
         lock_active |-> (st_mode == `CPO_MODE_LOCK) ||
         ((st_mode == `CPO_MODE_FAULT) && (st_phase == `CPO_PH_FAULT)));
 
     a_phase_code :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (st_phase <= `CPO_PH_FC_RELEASE) && (st_phase != `CPO_PH_EN_VERIFY));
+    assert property ((st_phase <= `CPO_PH_FC_RELEASE) && (st_phase != `CPO_PH_EN_VERIFY));
 
     a_discard_rises_locked :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(gate_discard) |-> lock_active);
+    assert property ($rose(gate_discard) |-> lock_active);
 
     // Check the release cycles
     a_entry_release :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (
         ev_entry |-> lock_active && cmp_enable && !chk_direct && !drain_req_p &&
         (st_phase == `CPO_PH_EN_RELEASE) && (st_mode == `CPO_MODE_LOCK) &&
         (!irq_freeze || log_replaying_q));
 
     a_rollback_release :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (
         st_phase == `CPO_PH_RB_RELEASE |-> lock_active && cmp_enable && !chk_direct && !chk_cut &&
         !gate_discard && !drain_req_p && rep_record);
 
     a_exit_release :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (
         ev_exit |-> !lock_active && !cmp_enable && chk_direct && !drain_req_p && !drain_req_c &&
         (st_mode == `CPO_MODE_SPLIT));
 
     a_clear_release :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (
         st_phase == `CPO_PH_FC_RELEASE |-> !lock_active && !drain_req_p && !drain_req_c &&
         !gate_discard && !chk_cut && (st_mode == `CPO_MODE_SPLIT));
 
     // Check rollback and fault entry
     a_rollback_start :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (
         rb_start |-> ev_rollback && gate_discard && chk_cut && !cmp_enable && !rep_record &&
         drain_req_p && drain_req_c);
 
     a_fault_event_cause :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (
         fault_event |-> (fault_cause != `CPO_CAUSE_NONE) && (st_mode == `CPO_MODE_FAULT));
 
     a_fault_discards_lock :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        fault_event && lock_active |-> gate_discard);
+    assert property (fault_event && lock_active |-> gate_discard);
 
     a_fault_leaves_lock :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        st_phase == `CPO_PH_FAULT |=> !lock_active);
+    assert property (st_phase == `CPO_PH_FAULT |=> !lock_active);
 
     a_fault_drains :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (
         st_mode == `CPO_MODE_FAULT && (st_phase != `CPO_PH_FC_RELEASE) |->
         drain_req_p && drain_req_c && chk_direct && !cmp_enable);
 
     // Check unit starts
     a_align_start_phase :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        align_start |-> align_phase && (&core_drain_ack));
+    assert property (align_start |-> align_phase && (&core_drain_ack));
 
     a_align_op_code :
-    assert property (@(posedge clk) disable iff (!rst_n) align_start |-> align_op != 2'd3);
+    assert property (align_start |-> align_op != 2'd3);
 
     a_ckpt_start_phase :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (
         ckpt_start |-> (st_phase == `CPO_PH_CK_COMPARE) && drain_req_p && (&core_drain_ack));
 
     a_restore_phase :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (
         ckpt_restore |-> (st_phase == `CPO_PH_RB_RESTORE) && drain_req_p && drain_req_c);
 
     // Check the phase timer
     a_timer_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) tmo_count <= tmo_mask);
+    assert property (tmo_count <= tmo_mask);
 
     // Cover the corner cases
     c_entry :
-    cover property (@(posedge clk) disable iff (!rst_n) ev_entry);
+    cover property (ev_entry);
     c_exit :
-    cover property (@(posedge clk) disable iff (!rst_n) ev_exit);
+    cover property (ev_exit);
     c_request_during_rollback :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        mode_req_valid && mode_req_ready && (st_phase == `CPO_PH_RB_RESTORE));
+    cover property (mode_req_valid && mode_req_ready && (st_phase == `CPO_PH_RB_RESTORE));
     c_request_during_checkpoint :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        mode_req_valid && mode_req_ready && (st_phase == `CPO_PH_CK_COMPARE));
+    cover property (mode_req_valid && mode_req_ready && (st_phase == `CPO_PH_CK_COMPARE));
     c_mismatch_in_compare :
-    cover property (@(posedge clk) disable iff (!rst_n) rb_start && $past(compare_phase));
+    cover property (rb_start && $past(compare_phase));
     c_fault_from_lock :
-    cover property (@(posedge clk) disable iff (!rst_n) fault_event && lock_active);
+    cover property (fault_event && lock_active);
     c_timeout :
-    cover property (@(posedge clk) disable iff (!rst_n)
+    cover property (
         fault_event && (fault_cause >= `CPO_CAUSE_TMO_DRAIN) &&
         (fault_cause <= `CPO_CAUSE_TMO_GATE));
 
