@@ -42,7 +42,13 @@ module cpo_chk_responder #(
 );
 
     localparam IDS = 1 << ID_W;
+    localparam PICK_GROUP = (IDS >= 8) ? 8 : IDS;
+    localparam PICK_GROUPS = IDS / PICK_GROUP;
     localparam ENTRY_W = $clog2(READS);
+    localparam FREE_W = $clog2(READS + 1);
+    localparam integer FREE_LAST_INDEX = READS - 1;
+    localparam [ENTRY_W-1:0] FREE_LAST = FREE_LAST_INDEX[ENTRY_W-1:0];
+    localparam [FREE_W-1:0] FREE_ALL = READS;
     localparam COUNT_W = $clog2(WRITES + 1);
     localparam BALANCE_W = COUNT_W + 1;
     localparam QUEUE_PTR_W = $clog2(WRITES);
@@ -60,6 +66,21 @@ module cpo_chk_responder #(
     reg [COUNT_W-1:0] queue_count_next;
     reg [COUNT_W-1:0] w_ahead_reg;
     reg [COUNT_W-1:0] w_ahead_next;
+    reg [ID_W-1:0] queue_head_reg;
+    reg [ID_W-1:0] queue_head_next;
+
+    // Free read entries, oldest first
+    reg [ENTRY_W-1:0] free_mem[0:READS-1];
+    reg [ENTRY_W-1:0] free_rd_reg;
+    reg [ENTRY_W-1:0] free_rd_next;
+    reg [ENTRY_W-1:0] free_wr_reg;
+    reg [ENTRY_W-1:0] free_wr_next;
+    reg [FREE_W-1:0] free_count_reg;
+    reg [FREE_W-1:0] free_count_next;
+
+    // B pick, the lowest ID with a positive balance
+    reg [IDS-1:0] b_pick_reg;
+    reg [IDS-1:0] b_pick_next;
 
     // Responder outputs
     reg resp_bvalid_reg;
@@ -76,59 +97,122 @@ module cpo_chk_responder #(
     reg select_valid_next;
     reg [ID_W-1:0] select_id_reg;
     reg [ID_W-1:0] select_id_next;
+    reg [IDS-1:0] select_hot_reg;
+    reg [IDS-1:0] select_hot_next;
 
     // Per-ID and per-entry state
     wire [IDS-1:0] write_open_any;
-    wire [IDS-1:0] write_ready_any;
+    wire [IDS-1:0] ready_any;
+    wire [IDS-1:0] ready_any_if_done;
+    wire [IDS-1:0] ready_any_cut_take;
+    wire [IDS-1:0] ready_any_line_take;
+    wire [IDS-1:0] ready_any_cut_both;
+    wire [IDS-1:0] ready_any_line_both;
+    wire [IDS-1:0] done_lower;
     wire [IDS-1:0] read_open;
-    wire [ENTRY_W-1:0] read_head[0:IDS-1];
     wire [ENTRY_W-1:0] read_tail[0:IDS-1];
-    wire [READS-1:0] entry_busy;
-    wire [LEN_W-1:0] entry_len[0:READS-1];
+    wire [READS-1:0] entry_offer;
+    wire [READS-1:0] entry_last;
+    wire [READS-1:0] entry_next;
     wire [ENTRY_W-1:0] entry_link[0:READS-1];
 
     wire queue_full;
     wire queue_empty;
+    wire queue_single;
+    wire [QUEUE_PTR_W-1:0] queue_rd_step;
     wire aw_add;
     wire w_last;
     wire w_done;
     wire [ID_W-1:0] w_done_id;
 
-    wire b_pick_any;
-    wire [ID_W-1:0] b_pick_id;
+    wire [IDS-1:0] line_b_hot;
+    wire [IDS-1:0] b_offer;
+    wire b_offer_open;
+    wire b_take_go;
+    wire b_take_any;
+    wire [IDS-1:0] done_hot;
+    wire [IDS-1:0] pick_no_take;
+    wire [IDS-1:0] pick_cut_take;
+    wire [IDS-1:0] pick_line_take;
+    wire done_first_no_take;
+    wire done_first_cut_take;
+    wire done_first_line_take;
     wire resp_b_launch;
-    wire b_take;
-    wire [ID_W-1:0] b_take_id;
-    wire b_take_hit;
+    reg [ID_W-1:0] b_pick_id;
 
     wire entry_free_any;
+    wire entry_free_all;
     wire [ENTRY_W-1:0] alloc_entry;
+    wire [READS-1:0] alloc_hot;
     wire ar_add;
     wire [ENTRY_W-1:0] ar_tail;
     wire ar_list_open;
+    wire ar_list_empties;
+    wire ar_new_head;
 
     wire r_pick_any;
     wire [ID_W-1:0] r_pick_id;
+    wire [IDS-1:0] r_offer_hot;
     wire resp_r_launch;
     wire r_take;
-    wire [ID_W-1:0] r_take_id;
-    wire r_take_hit;
-    wire [ENTRY_W-1:0] r_take_head;
-    wire [LEN_W-1:0] r_take_remaining;
-    wire [ENTRY_W-1:0] r_take_link;
+    wire r_take_go;
+    wire [READS-1:0] entry_final;
     wire r_take_final;
+    wire r_offer_closes;
+    wire r_offer_moves;
+    reg [ENTRY_W-1:0] r_pop_entry;
+    reg [ENTRY_W-1:0] r_next_entry;
+    wire [READS-1:0] r_next_hot;
     wire r_pop;
+
+    integer pick_index;
+    integer free_index;
+    integer entry_index;
+
+    // Lowest set flag as a one-hot word
+    // Groups of eight keep both priority chains short.
+    function [IDS-1:0] lowest_hot;
+        input [IDS-1:0] flags;
+        reg [PICK_GROUPS-1:0] group_any;
+        reg group_below;
+        reg member_below;
+        integer group;
+        integer member;
+        integer lower;
+        begin
+            lowest_hot = {IDS{1'b0}};
+            for (group = 0; group < PICK_GROUPS; group = group + 1) begin
+                group_any[group] = |flags[group*PICK_GROUP+:PICK_GROUP];
+            end
+            for (group = 0; group < PICK_GROUPS; group = group + 1) begin
+                group_below = 1'b0;
+                for (lower = 0; lower < group; lower = lower + 1) begin
+                    group_below = group_below | group_any[lower];
+                end
+                for (member = 0; member < PICK_GROUP; member = member + 1) begin
+                    member_below = 1'b0;
+                    for (lower = 0; lower < member; lower = lower + 1) begin
+                        member_below = member_below | flags[group*PICK_GROUP+lower];
+                    end
+                    lowest_hot[group*PICK_GROUP+member] = flags[group*PICK_GROUP+member]
+                        & ~group_below & ~member_below;
+                end
+            end
+        end
+    endfunction
 
     // Queue AW IDs in acceptance order
     assign queue_full = (queue_count_reg == QUEUE_FULL);
     assign queue_empty = (queue_count_reg == {COUNT_W{1'b0}});
+    assign queue_single = (queue_count_reg == {{(COUNT_W - 1) {1'b0}}, 1'b1});
     assign aw_add = track & aw_accept & ~queue_full;
     assign w_last = track & w_last_accept;
 
     // Complete the oldest AW once a last W beat is available
     // W may run ahead of its AW. Completed bursts are counted until their AW arrives.
     assign w_done = ~queue_empty & ((w_ahead_reg != {COUNT_W{1'b0}}) | w_last);
-    assign w_done_id = queue_id_mem[queue_rd_reg];
+    assign w_done_id = queue_head_reg;
+    assign queue_rd_step = (queue_rd_reg == QUEUE_LAST) ? {QUEUE_PTR_W{1'b0}} : queue_rd_reg + 1'b1;
 
     always @* begin
         queue_wr_next = queue_wr_reg;
@@ -139,12 +223,23 @@ module cpo_chk_responder #(
             queue_wr_next = (queue_wr_reg == QUEUE_LAST) ? {QUEUE_PTR_W{1'b0}} : queue_wr_reg + 1'b1;
         end
         if (w_done) begin
-            queue_rd_next = (queue_rd_reg == QUEUE_LAST) ? {QUEUE_PTR_W{1'b0}} : queue_rd_reg + 1'b1;
+            queue_rd_next = queue_rd_step;
         end
         queue_count_next = queue_count_reg + {{(COUNT_W - 1) {1'b0}}, aw_add}
             - {{(COUNT_W - 1) {1'b0}}, w_done};
         w_ahead_next = w_ahead_reg + {{(COUNT_W - 1) {1'b0}}, w_last}
             - {{(COUNT_W - 1) {1'b0}}, w_done};
+    end
+
+    // Keep the oldest queued ID in a register
+    // A new AW becomes the oldest when the queue is empty after this cycle's completion.
+    always @* begin
+        queue_head_next = queue_head_reg;
+        if (w_done) begin
+            queue_head_next = (queue_single && aw_add) ? aw_id : queue_id_mem[queue_rd_step];
+        end else if (queue_empty && aw_add) begin
+            queue_head_next = aw_id;
+        end
     end
 
     always @(posedge clk) begin
@@ -153,11 +248,13 @@ module cpo_chk_responder #(
             queue_rd_reg <= {QUEUE_PTR_W{1'b0}};
             queue_count_reg <= {COUNT_W{1'b0}};
             w_ahead_reg <= {COUNT_W{1'b0}};
+            queue_head_reg <= {ID_W{1'b0}};
         end else begin
             queue_wr_reg <= queue_wr_next;
             queue_rd_reg <= queue_rd_next;
             queue_count_reg <= queue_count_next;
             w_ahead_reg <= w_ahead_next;
+            queue_head_reg <= queue_head_next;
         end
     end
 
@@ -167,34 +264,112 @@ module cpo_chk_responder #(
         end
     end
 
-    // Select the B source
-    cpo_pick_lowest #(
-        .WIDTH(IDS)
-    ) u_pick_write (
-        .flags(write_ready_any),
-        .any  (b_pick_any),
-        .index(b_pick_id)
-    );
+    // Offer a B for one ID
+    // In the cut the offer is the registered pick, else the delay line's B. The take itself
+    // depends on BREADY at the port, so it only selects between picks made ahead.
+    assign line_b_hot = {{(IDS - 1) {1'b0}}, 1'b1} << line_b_id;
+    assign b_offer = cut ? b_pick_reg : line_b_hot;
+    assign b_offer_open = cut ? |(b_pick_reg & write_open_any) : |(line_b_hot & write_open_any);
+    assign resp_b_launch = track & cut & (|b_pick_reg) & (~resp_bvalid_reg | resp_bready);
+    assign b_take_go = track & (cut ? resp_b_launch : line_b_accept);
+    assign b_take_any = b_take_go & b_offer_open;
 
-    assign resp_b_launch = track & cut & b_pick_any & (~resp_bvalid_reg | resp_bready);
-    assign b_take = cut ? resp_b_launch : line_b_accept;
-    assign b_take_id = cut ? b_pick_id : line_b_id;
+    // Pick the next B from the balances of the next cycle
+    // The picks are made ahead for no take and for a take of either offer. A completed
+    // write can only add its own ID, which wins when no lower ID is ready. The cut, the
+    // take and the completion then only select.
+    assign done_hot = {{(IDS - 1) {1'b0}}, 1'b1} << w_done_id;
+    assign pick_no_take = lowest_hot(ready_any);
+    assign pick_cut_take = lowest_hot(ready_any_cut_take);
+    assign pick_line_take = lowest_hot(ready_any_line_take);
+    assign done_first_no_take = (|(done_hot & ready_any_if_done)) & ~(|(ready_any & done_lower));
+    assign done_first_cut_take = (|(done_hot & ready_any_cut_both))
+        & ~(|(ready_any_cut_take & done_lower));
+    assign done_first_line_take = (|(done_hot & ready_any_line_both))
+        & ~(|(ready_any_line_take & done_lower));
 
-    // Ignore a delay-line B that answers nothing the checker has open
-    assign b_take_hit = track & b_take & write_open_any[b_take_id];
+    always @* begin
+        if (!b_take_any) begin
+            b_pick_next = (w_done && done_first_no_take) ? done_hot : pick_no_take;
+        end else if (cut) begin
+            b_pick_next = (w_done && done_first_cut_take) ? done_hot : pick_cut_take;
+        end else begin
+            b_pick_next = (w_done && done_first_line_take) ? done_hot : pick_line_take;
+        end
+    end
 
-    // Allocate a read entry
-    cpo_pick_lowest #(
-        .WIDTH(READS)
-    ) u_pick_entry (
-        .flags(~entry_busy),
-        .any  (entry_free_any),
-        .index(alloc_entry)
-    );
+    always @(posedge clk) begin
+        if (!rst_n || !track) begin
+            b_pick_reg <= {IDS{1'b0}};
+        end else begin
+            b_pick_reg <= b_pick_next;
+        end
+    end
 
+    always @* begin
+        b_pick_id = {ID_W{1'b0}};
+        for (pick_index = 0; pick_index < IDS; pick_index = pick_index + 1) begin
+            b_pick_id = b_pick_id | ({ID_W{b_pick_reg[pick_index]}} & pick_index[ID_W-1:0]);
+        end
+    end
+
+    // Hand out free read entries in order
+    // Which entry a read gets is never seen outside, so a queue of free entries replaces a
+    // search for the lowest one.
+    assign entry_free_any = (free_count_reg != {FREE_W{1'b0}});
+    assign entry_free_all = (free_count_reg == FREE_ALL);
+    assign alloc_entry = free_mem[free_rd_reg];
+    assign alloc_hot = {{(READS - 1) {1'b0}}, 1'b1} << alloc_entry;
     assign ar_add = track & ar_accept & entry_free_any;
+
+    always @* begin
+        free_rd_next = free_rd_reg;
+        free_wr_next = free_wr_reg;
+        if (ar_add) begin
+            free_rd_next = (free_rd_reg == FREE_LAST) ? {ENTRY_W{1'b0}} : free_rd_reg + 1'b1;
+        end
+        if (r_pop) begin
+            free_wr_next = (free_wr_reg == FREE_LAST) ? {ENTRY_W{1'b0}} : free_wr_reg + 1'b1;
+        end
+        free_count_next = free_count_reg;
+        if (ar_add && !r_pop) begin
+            free_count_next = free_count_reg - 1'b1;
+        end else if (r_pop && !ar_add) begin
+            free_count_next = free_count_reg + 1'b1;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n || !track) begin
+            free_rd_reg <= {ENTRY_W{1'b0}};
+            free_wr_reg <= {ENTRY_W{1'b0}};
+            free_count_reg <= FREE_ALL;
+        end else begin
+            free_rd_reg <= free_rd_next;
+            free_wr_reg <= free_wr_next;
+            free_count_reg <= free_count_next;
+        end
+    end
+
+    // Write the offered entry behind the free ones in every cycle
+    // The slot is taken only when the entry pops, so the late take stays off the write
+    // enable. With every entry free the slot is the oldest free one and is left alone.
+    always @(posedge clk) begin
+        if (!rst_n || !track) begin
+            for (free_index = 0; free_index < READS; free_index = free_index + 1) begin
+                free_mem[free_index] <= free_index[ENTRY_W-1:0];
+            end
+        end else if (!entry_free_all) begin
+            free_mem[free_wr_reg] <= r_pop_entry;
+        end
+    end
+
+    // Append a read to the list of its ID
+    // The new entry is the head when its list is closed or closes in this cycle.
     assign ar_tail = read_tail[ar_id];
     assign ar_list_open = read_open[ar_id];
+    assign ar_list_empties = r_take_go & r_offer_closes & r_offer_hot[ar_id];
+    assign ar_new_head = ~ar_list_open | ar_list_empties;
 
     // Select the R source
     cpo_pick_lowest #(
@@ -207,16 +382,34 @@ module cpo_chk_responder #(
 
     assign resp_r_launch = track & cut & select_valid_reg & (~resp_rvalid_reg | resp_rready);
     assign r_take = cut ? resp_r_launch : line_r_accept;
-    assign r_take_id = cut ? select_id_reg : line_r_id;
-    assign r_take_hit = track & r_take & read_open[r_take_id];
+    assign r_take_go = track & r_take;
 
-    // Count the beat against the head burst of its ID
+    // Offer an R beat for one ID
+    // Every head entry compares its own ID with both offers, so the burst is found from
+    // registers, the cut selects late, and the take (which depends on RREADY at the port)
+    // only enables the updates.
+    assign r_offer_hot = cut ? select_hot_reg : ({{(IDS - 1) {1'b0}}, 1'b1} << line_r_id);
+
+    // Count the beat against that burst
     // A delay-line RLAST also ends the burst, because the checker takes it as the end.
-    assign r_take_head = read_head[r_take_id];
-    assign r_take_remaining = entry_len[r_take_head];
-    assign r_take_link = entry_link[r_take_head];
-    assign r_take_final = (r_take_remaining == {LEN_W{1'b0}}) | (~cut & line_r_last);
-    assign r_pop = r_take_hit & r_take_final;
+    assign entry_final = entry_offer & (entry_last | {READS{~cut & line_r_last}});
+    assign r_take_final = |entry_final;
+    assign r_offer_closes = |(entry_final & ~entry_next);
+    assign r_offer_moves = |(entry_final & entry_next);
+    assign r_pop = r_take_go & r_take_final;
+
+    always @* begin
+        r_pop_entry  = {ENTRY_W{1'b0}};
+        r_next_entry = {ENTRY_W{1'b0}};
+        for (entry_index = 0; entry_index < READS; entry_index = entry_index + 1) begin
+            r_pop_entry = r_pop_entry
+                | ({ENTRY_W{entry_offer[entry_index]}} & entry_index[ENTRY_W-1:0]);
+            r_next_entry = r_next_entry
+                | ({ENTRY_W{entry_offer[entry_index]}} & entry_link[entry_index]);
+        end
+    end
+
+    assign r_next_hot = {{(READS - 1) {1'b0}}, 1'b1} << r_next_entry;
 
     // Per-ID write balance and read list
     genvar id;
@@ -226,20 +419,24 @@ module cpo_chk_responder #(
 
             reg [COUNT_W-1:0] open_reg;
             reg [BALANCE_W-1:0] ready_reg;
+            reg ready_any_reg;
             reg list_open_reg;
-            reg [ENTRY_W-1:0] head_reg;
             reg [ENTRY_W-1:0] tail_reg;
 
             wire add_here;
             wire done_here;
             wire take_here;
+            wire [COUNT_W-1:0] open_up;
+            wire [COUNT_W-1:0] open_down;
             wire [COUNT_W-1:0] open_next;
+            wire [BALANCE_W-1:0] ready_up;
+            wire [BALANCE_W-1:0] ready_down;
             wire [BALANCE_W-1:0] ready_next;
+            wire ready_any_up;
+            wire ready_any_down;
             wire append_here;
-            wire pop_here;
             wire empties;
             wire list_open_next;
-            wire [ENTRY_W-1:0] head_next;
             wire [ENTRY_W-1:0] tail_next;
 
             // Count AWs without B, and AWs whose W is complete less Bs given
@@ -247,87 +444,131 @@ module cpo_chk_responder #(
             // W beat, which keeps a second B from being made for that AW.
             assign add_here = aw_add & (aw_id == ID_VALUE);
             assign done_here = w_done & (w_done_id == ID_VALUE);
-            assign take_here = b_take_hit & (b_take_id == ID_VALUE);
-            assign open_next = open_reg + {{(COUNT_W - 1) {1'b0}}, add_here}
-                - {{(COUNT_W - 1) {1'b0}}, take_here};
-            assign ready_next = ready_reg + {{(BALANCE_W - 1) {1'b0}}, done_here}
-                - {{(BALANCE_W - 1) {1'b0}}, take_here};
+
+            // Take a B only for a write the checker has open
+            assign take_here = b_take_go & b_offer[id] & write_open_any[id];
+
+            // Step both counts with the take as a late select
+            assign open_up = open_reg + 1'b1;
+            assign open_down = open_reg - 1'b1;
+            assign open_next = (add_here == take_here) ? open_reg : add_here ? open_up : open_down;
+            assign ready_up = ready_reg + 1'b1;
+            assign ready_down = ready_reg - 1'b1;
+            assign ready_next = (done_here == take_here) ? ready_reg
+                : done_here ? ready_up : ready_down;
+
+            // Keep a positive balance as a flag, for each outcome of this cycle
+            assign ready_any_up = ~ready_up[BALANCE_W-1] & (ready_up != {BALANCE_W{1'b0}});
+            assign ready_any_down = ~ready_down[BALANCE_W-1] & (ready_down != {BALANCE_W{1'b0}});
+            assign ready_any[id] = ready_any_reg;
+            assign ready_any_if_done[id] = ready_any_up;
+            assign ready_any_cut_take[id] = b_pick_reg[id] ? ready_any_down : ready_any_reg;
+            assign ready_any_line_take[id] = line_b_hot[id] ? ready_any_down : ready_any_reg;
+            assign ready_any_cut_both[id] = b_pick_reg[id] ? ready_any_reg : ready_any_up;
+            assign ready_any_line_both[id] = line_b_hot[id] ? ready_any_reg : ready_any_up;
+
+            // Mark the IDs below the completing one
+            if (id == IDS - 1) begin : g_top_id
+                assign done_lower[id] = 1'b0;
+            end else begin : g_lower_id
+                assign done_lower[id] = |done_hot[IDS-1:id+1];
+            end
 
             // Link reads of one ID in order
             assign append_here = ar_add & (ar_id == ID_VALUE);
-            assign pop_here = r_pop & (r_take_id == ID_VALUE);
-            assign empties = pop_here & (head_reg == tail_reg);
+            assign empties = r_take_go & r_offer_closes & r_offer_hot[id];
             assign list_open_next = append_here | (list_open_reg & ~empties);
-            assign head_next = (append_here & (~list_open_reg | empties)) ? alloc_entry
-                : pop_here ? r_take_link : head_reg;
             assign tail_next = append_here ? alloc_entry : tail_reg;
 
             always @(posedge clk) begin
                 if (!rst_n || !track) begin
                     open_reg <= {COUNT_W{1'b0}};
                     ready_reg <= {BALANCE_W{1'b0}};
+                    ready_any_reg <= 1'b0;
                     list_open_reg <= 1'b0;
-                    head_reg <= {ENTRY_W{1'b0}};
                     tail_reg <= {ENTRY_W{1'b0}};
                 end else begin
                     open_reg <= open_next;
                     ready_reg <= ready_next;
+                    ready_any_reg <= take_here ? (done_here ? ready_any_reg : ready_any_down)
+                        : (done_here ? ready_any_up : ready_any_reg);
                     list_open_reg <= list_open_next;
-                    head_reg <= head_next;
                     tail_reg <= tail_next;
                 end
             end
 
             assign write_open_any[id] = (open_reg != {COUNT_W{1'b0}});
-            assign write_ready_any[id] = ~ready_reg[BALANCE_W-1] & (ready_reg != {BALANCE_W{1'b0}});
             assign read_open[id] = list_open_reg;
-            assign read_head[id] = head_reg;
             assign read_tail[id] = tail_reg;
         end
     endgenerate
 
     // Read table entries
+    // Each entry holds one burst: its ID, the beats still owed after the current one, and
+    // the next entry of the same ID. Only the oldest burst of an ID is its head.
     genvar entry;
     generate
         for (entry = 0; entry < READS; entry = entry + 1) begin : g_entry
             localparam [ENTRY_W-1:0] ENTRY_VALUE = entry;
 
-            reg busy_reg;
+            reg head_reg;
+            reg next_reg;
+            reg [ID_W-1:0] owner_reg;
             reg [LEN_W-1:0] len_reg;
+            reg last_reg;
             reg [ENTRY_W-1:0] link_reg;
 
             wire alloc_here;
-            wire step_here;
-            wire free_here;
+            wire take_here;
             wire link_here;
+            wire promote_here;
 
-            assign alloc_here = ar_add & (alloc_entry == ENTRY_VALUE);
-            assign step_here  = r_take_hit & ~r_take_final & (r_take_head == ENTRY_VALUE);
-            assign free_here  = r_pop & (r_take_head == ENTRY_VALUE);
-            assign link_here  = ar_add & ar_list_open & (ar_tail == ENTRY_VALUE);
+            assign alloc_here = ar_add & alloc_hot[entry];
+            assign take_here = r_take_go & entry_offer[entry];
+            assign link_here = ar_add & ar_list_open & (ar_tail == ENTRY_VALUE);
+            assign promote_here = r_take_go & r_offer_moves & r_next_hot[entry];
+
+            // Match the offered ID at the head
+            assign entry_offer[entry] = head_reg
+                & (cut ? (owner_reg == select_id_reg) : (owner_reg == line_r_id));
 
             always @(posedge clk) begin
                 if (!rst_n || !track) begin
-                    busy_reg <= 1'b0;
+                    head_reg <= 1'b0;
+                    next_reg <= 1'b0;
                 end else begin
-                    busy_reg <= (busy_reg | alloc_here) & ~free_here;
+                    if (alloc_here) begin
+                        head_reg <= ar_new_head;
+                    end else if (take_here && entry_final[entry]) begin
+                        head_reg <= 1'b0;
+                    end else if (promote_here) begin
+                        head_reg <= 1'b1;
+                    end
+                    if (alloc_here) begin
+                        next_reg <= 1'b0;
+                    end else if (link_here) begin
+                        next_reg <= 1'b1;
+                    end
                 end
             end
 
-            // Store beats still owed and the next entry of the same ID
+            // Store the burst and its successor
             always @(posedge clk) begin
                 if (alloc_here) begin
-                    len_reg <= ar_len;
-                end else if (step_here) begin
-                    len_reg <= len_reg - 1'b1;
+                    owner_reg <= ar_id;
+                    len_reg   <= ar_len;
+                    last_reg  <= (ar_len == {LEN_W{1'b0}});
+                end else if (take_here && !entry_final[entry]) begin
+                    len_reg  <= len_reg - 1'b1;
+                    last_reg <= (len_reg == {{(LEN_W - 1) {1'b0}}, 1'b1});
                 end
                 if (link_here) begin
                     link_reg <= alloc_entry;
                 end
             end
 
-            assign entry_busy[entry] = busy_reg;
-            assign entry_len[entry]  = len_reg;
+            assign entry_last[entry] = last_reg;
+            assign entry_next[entry] = next_reg;
             assign entry_link[entry] = link_reg;
         end
     endgenerate
@@ -346,11 +587,13 @@ module cpo_chk_responder #(
     always @* begin
         select_valid_next = select_valid_reg;
         select_id_next = select_id_reg;
+        select_hot_next = select_hot_reg;
         if (resp_r_launch && r_take_final) begin
             select_valid_next = 1'b0;
         end else if (!select_valid_reg && r_pick_any) begin
             select_valid_next = 1'b1;
             select_id_next = r_pick_id;
+            select_hot_next = {{(IDS - 1) {1'b0}}, 1'b1} << r_pick_id;
         end
     end
 
@@ -375,6 +618,7 @@ module cpo_chk_responder #(
             resp_rlast_reg <= 1'b0;
             select_valid_reg <= 1'b0;
             select_id_reg <= {ID_W{1'b0}};
+            select_hot_reg <= {IDS{1'b0}};
         end else begin
             resp_bvalid_reg <= resp_bvalid_next;
             resp_bid_reg <= resp_bid_next;
@@ -383,6 +627,7 @@ module cpo_chk_responder #(
             resp_rlast_reg <= resp_rlast_next;
             select_valid_reg <= select_valid_next;
             select_id_reg <= select_id_next;
+            select_hot_reg <= select_hot_next;
         end
     end
 

@@ -38,6 +38,7 @@ module cpo_cmp (
 
     // Reduction chunks
     localparam CHUNK_W = 32;
+    localparam CHUNK_SHIFT = $clog2(CHUNK_W);
     localparam A_W = `CPO_AXI_A_W;
     localparam WD_W = `CPO_AXI_WD_W;
     localparam SIG_W = `CPO_SIG_W;
@@ -64,9 +65,9 @@ module cpo_cmp (
     localparam [A_BIT_W-1:0] A_LAST_BIT = A_LAST[A_BIT_W-1:0];
     localparam [WD_BIT_W-1:0] WD_LAST_BIT = WD_LAST[WD_BIT_W-1:0];
     localparam [SIG_BIT_W-1:0] SIG_LAST_BIT = SIG_LAST[SIG_BIT_W-1:0];
-    localparam [A_W-1:0] A_ONE = 1;
-    localparam [WD_W-1:0] WD_ONE = 1;
-    localparam [SIG_W-1:0] SIG_ONE = 1;
+    localparam [A_CHUNKS-1:0] A_CHUNK_ONE = 1;
+    localparam [WD_CHUNKS-1:0] WD_CHUNK_ONE = 1;
+    localparam [SIG_CHUNKS-1:0] SIG_CHUNK_ONE = 1;
 
     // Control lanes, one bit each
     localparam CTRL_LANES = 7;
@@ -114,14 +115,6 @@ module cpo_cmp (
     wire w_check;
     wire ar_check;
     wire ret_check;
-    wire [A_W-1:0] aw_pri;
-    wire [WD_W-1:0] w_pri;
-    wire [A_W-1:0] ar_pri;
-    wire [SIG_W-1:0] sig_pri;
-    wire [A_W-1:0] aw_other;
-    wire [WD_W-1:0] w_other;
-    wire [A_W-1:0] ar_other;
-    wire [SIG_W-1:0] sig_other;
     wire [A_W-1:0] aw_diff;
     wire [WD_W-1:0] w_diff;
     wire [A_W-1:0] ar_diff;
@@ -130,6 +123,14 @@ module cpo_cmp (
     wire [WD_PAD_W-1:0] w_diff_pad;
     wire [A_PAD_W-1:0] ar_diff_pad;
     wire [SIG_PAD_W-1:0] sig_diff_pad;
+    wire [A_CHUNKS-1:0] aw_seen;
+    wire [WD_CHUNKS-1:0] w_seen;
+    wire [A_CHUNKS-1:0] ar_seen;
+    wire [SIG_CHUNKS-1:0] sig_seen;
+    wire [A_CHUNKS-1:0] aw_test;
+    wire [WD_CHUNKS-1:0] w_test;
+    wire [A_CHUNKS-1:0] ar_test;
+    wire [SIG_CHUNKS-1:0] sig_test;
     wire [A_CHUNKS-1:0] aw_part;
     wire [WD_CHUNKS-1:0] w_part;
     wire [A_CHUNKS-1:0] ar_part;
@@ -189,27 +190,16 @@ module cpo_cmp (
         end
     end
 
-    // Replace both sides of the injected lane with zero and a one-hot word
-    // The test word does not depend on the idle payloads, which may hold anything.
-    assign aw_pri = inject_onehot[TEST_AW] ? {A_W{1'b0}} : pri_aw;
-    assign w_pri = inject_onehot[TEST_W] ? {WD_W{1'b0}} : pri_w;
-    assign ar_pri = inject_onehot[TEST_AR] ? {A_W{1'b0}} : pri_ar;
-    assign sig_pri = inject_onehot[TEST_RET] ? {SIG_W{1'b0}} : pri_ret_sig;
-    assign aw_other = inject_onehot[TEST_AW] ? (A_ONE << aw_bit_reg) : chk_aw;
-    assign w_other = inject_onehot[TEST_W] ? (WD_ONE << w_bit_reg) : chk_w;
-    assign ar_other = inject_onehot[TEST_AR] ? (A_ONE << ar_bit_reg) : chk_ar;
-    assign sig_other = inject_onehot[TEST_RET] ? (SIG_ONE << sig_bit_reg) : chk_ret_sig;
-
     // Compare payloads while either side is valid
-    assign aw_check = pri_awvalid || chk_awvalid || inject_onehot[TEST_AW];
-    assign w_check = pri_wvalid || chk_wvalid || inject_onehot[TEST_W];
-    assign ar_check = pri_arvalid || chk_arvalid || inject_onehot[TEST_AR];
-    assign ret_check = pri_ret_valid || chk_ret_valid || inject_onehot[TEST_RET];
+    assign aw_check = pri_awvalid || chk_awvalid;
+    assign w_check = pri_wvalid || chk_wvalid;
+    assign ar_check = pri_arvalid || chk_arvalid;
+    assign ret_check = pri_ret_valid || chk_ret_valid;
 
-    assign aw_diff = (aw_pri ^ aw_other) & {A_W{aw_check}};
-    assign w_diff = (w_pri ^ w_other) & {WD_W{w_check}};
-    assign ar_diff = (ar_pri ^ ar_other) & {A_W{ar_check}};
-    assign sig_diff = (sig_pri ^ sig_other) & {SIG_W{ret_check}};
+    assign aw_diff = (pri_aw ^ chk_aw) & {A_W{aw_check}};
+    assign w_diff = (pri_w ^ chk_w) & {WD_W{w_check}};
+    assign ar_diff = (pri_ar ^ chk_ar) & {A_W{ar_check}};
+    assign sig_diff = (pri_ret_sig ^ chk_ret_sig) & {SIG_W{ret_check}};
 
     assign aw_diff_pad = {{(A_PAD_W - A_W) {1'b0}}, aw_diff};
     assign w_diff_pad = {{(WD_PAD_W - WD_W) {1'b0}}, w_diff};
@@ -220,16 +210,29 @@ module cpo_cmp (
     genvar chunk;
     generate
         for (chunk = 0; chunk < A_CHUNKS; chunk = chunk + 1) begin : g_a_chunk
-            assign aw_part[chunk] = |aw_diff_pad[chunk*CHUNK_W+:CHUNK_W];
-            assign ar_part[chunk] = |ar_diff_pad[chunk*CHUNK_W+:CHUNK_W];
+            assign aw_seen[chunk] = |aw_diff_pad[chunk*CHUNK_W+:CHUNK_W];
+            assign ar_seen[chunk] = |ar_diff_pad[chunk*CHUNK_W+:CHUNK_W];
         end
         for (chunk = 0; chunk < WD_CHUNKS; chunk = chunk + 1) begin : g_wd_chunk
-            assign w_part[chunk] = |w_diff_pad[chunk*CHUNK_W+:CHUNK_W];
+            assign w_seen[chunk] = |w_diff_pad[chunk*CHUNK_W+:CHUNK_W];
         end
         for (chunk = 0; chunk < SIG_CHUNKS; chunk = chunk + 1) begin : g_sig_chunk
-            assign sig_part[chunk] = |sig_diff_pad[chunk*CHUNK_W+:CHUNK_W];
+            assign sig_seen[chunk] = |sig_diff_pad[chunk*CHUNK_W+:CHUNK_W];
         end
     endgenerate
+
+    // Compare zero against a one-hot word in the injected lane
+    // The test word does not depend on the idle payloads, which may hold anything. Its
+    // chunk flags follow from the flipped bit alone, so the late injection only selects.
+    assign aw_test = A_CHUNK_ONE << (aw_bit_reg >> CHUNK_SHIFT);
+    assign w_test = WD_CHUNK_ONE << (w_bit_reg >> CHUNK_SHIFT);
+    assign ar_test = A_CHUNK_ONE << (ar_bit_reg >> CHUNK_SHIFT);
+    assign sig_test = SIG_CHUNK_ONE << (sig_bit_reg >> CHUNK_SHIFT);
+
+    assign aw_part = inject_onehot[TEST_AW] ? aw_test : aw_seen;
+    assign w_part = inject_onehot[TEST_W] ? w_test : w_seen;
+    assign ar_part = inject_onehot[TEST_AR] ? ar_test : ar_seen;
+    assign sig_part = inject_onehot[TEST_RET] ? sig_test : sig_seen;
 
     // Compare valid, ready and acknowledge bits every cycle
     assign ctrl_diff[CTRL_AWVALID] = pri_awvalid ^ chk_awvalid;

@@ -40,8 +40,10 @@ module cpo_ram_1r1w #(
             wire [ADDR_W-1:0] rd_bank;
             wire [PAD_WIDTH-1:0] wr_data_pad;
             wire [PAD_WIDTH-1:0] wr_mask_pad;
+            // The pad bits of the last column are never read.
+            /* verilator lint_off UNUSEDSIGNAL */
             wire [BANKS*PAD_WIDTH-1:0] bank_data;
-            reg [ADDR_W-1:0] rd_bank_reg;
+            /* verilator lint_on UNUSEDSIGNAL */
 
             // Split addresses into bank and row
             assign wr_addr_ext = {{TILE_AW{1'b0}}, wr_addr};
@@ -56,13 +58,6 @@ module cpo_ram_1r1w #(
             end else begin : g_no_pad
                 assign wr_data_pad = wr_data;
                 assign wr_mask_pad = wr_mask;
-            end
-
-            // Remember which bank answers
-            always @(posedge clk) begin
-                if (rd_en) begin
-                    rd_bank_reg <= rd_bank;
-                end
             end
 
             genvar bank;
@@ -118,7 +113,37 @@ module cpo_ram_1r1w #(
             end
 
             // Select the answering bank
-            assign rd_data = bank_data[rd_bank_reg*PAD_WIDTH+:WIDTH];
+            // The bank is kept one-hot, so an address past the last bank reads zero instead of
+            // indexing past the end of the bank outputs.
+            if (BANKS == 1) begin : g_one_bank
+                assign rd_data = bank_data[WIDTH-1:0];
+            end else begin : g_banks
+                reg [BANKS-1:0] rd_hit_reg;
+                reg [WIDTH-1:0] rd_data_mux;
+                wire [BANKS-1:0] rd_hit;
+                integer index;
+
+                for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_hit
+                    localparam [ADDR_W-1:0] BANK_INDEX = bank;
+                    assign rd_hit[bank] = (rd_bank == BANK_INDEX);
+                end
+
+                always @(posedge clk) begin
+                    if (rd_en) begin
+                        rd_hit_reg <= rd_hit;
+                    end
+                end
+
+                always @* begin
+                    rd_data_mux = {WIDTH{1'b0}};
+                    for (index = 0; index < BANKS; index = index + 1) begin
+                        rd_data_mux = rd_data_mux
+                            | ({WIDTH{rd_hit_reg[index]}} & bank_data[index*PAD_WIDTH+:WIDTH]);
+                    end
+                end
+
+                assign rd_data = rd_data_mux;
+            end
 `endif
         end else begin : g_flop
             reg [WIDTH-1:0] mem[0:DEPTH-1];

@@ -35,8 +35,10 @@ module cpo_ram_1rw #(
             wire [EXT_AW-1:0] addr_ext;
             wire [ADDR_W-1:0] bank_sel;
             wire [PAD_WIDTH-1:0] wdata_pad;
+            // The pad bits of the last column are never read.
+            /* verilator lint_off UNUSEDSIGNAL */
             wire [BANKS*PAD_WIDTH-1:0] bank_data;
-            reg [ADDR_W-1:0] rd_bank_reg;
+            /* verilator lint_on UNUSEDSIGNAL */
 
             // Split the address into bank and row
             assign addr_ext = {{TILE_AW{1'b0}}, addr};
@@ -47,13 +49,6 @@ module cpo_ram_1rw #(
                 assign wdata_pad = {{(PAD_WIDTH - WIDTH) {1'b0}}, wdata};
             end else begin : g_no_pad
                 assign wdata_pad = wdata;
-            end
-
-            // Remember which bank answers
-            always @(posedge clk) begin
-                if (en && !we) begin
-                    rd_bank_reg <= bank_sel;
-                end
             end
 
             genvar bank;
@@ -90,7 +85,37 @@ module cpo_ram_1rw #(
             end
 
             // Select the answering bank
-            assign rdata = bank_data[rd_bank_reg*PAD_WIDTH+:WIDTH];
+            // The bank is kept one-hot, so an address past the last bank reads zero instead of
+            // indexing past the end of the bank outputs.
+            if (BANKS == 1) begin : g_one_bank
+                assign rdata = bank_data[WIDTH-1:0];
+            end else begin : g_banks
+                reg [BANKS-1:0] rd_hit_reg;
+                reg [WIDTH-1:0] rdata_mux;
+                wire [BANKS-1:0] rd_hit;
+                integer index;
+
+                for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_hit
+                    localparam [ADDR_W-1:0] BANK_INDEX = bank;
+                    assign rd_hit[bank] = (bank_sel == BANK_INDEX);
+                end
+
+                always @(posedge clk) begin
+                    if (en && !we) begin
+                        rd_hit_reg <= rd_hit;
+                    end
+                end
+
+                always @* begin
+                    rdata_mux = {WIDTH{1'b0}};
+                    for (index = 0; index < BANKS; index = index + 1) begin
+                        rdata_mux = rdata_mux
+                            | ({WIDTH{rd_hit_reg[index]}} & bank_data[index*PAD_WIDTH+:WIDTH]);
+                    end
+                end
+
+                assign rdata = rdata_mux;
+            end
 `endif
         end else begin : g_flop
             reg [WIDTH-1:0] mem[0:DEPTH-1];

@@ -33,7 +33,12 @@ module cpo_chk_responder_sva #(
     input logic resp_rlast,
     input logic resp_rready,
     input logic outstanding,
-    input logic [$clog2(WRITES+1)-1:0] w_ahead
+    input logic [$clog2(WRITES+1)-1:0] w_ahead,
+    input logic [(1<<ID_W)-1:0] ready_any,
+    input logic [(1<<ID_W)-1:0] b_pick,
+    input logic [(1<<ID_W)-1:0] read_open,
+    input logic select_valid,
+    input logic [ID_W-1:0] select_id
 );
 
     localparam int IDS = 1 << ID_W;
@@ -162,6 +167,13 @@ module cpo_chk_responder_sva #(
     a_w_ahead_limit :
     assert property (@(posedge clk) disable iff (!rst_n) w_ahead < WRITES);
 
+    // Check the registered pick and the R offer against the state they stand for
+    a_pick_lowest :
+    assert property (@(posedge clk) disable iff (!rst_n) b_pick == (ready_any & (~ready_any + 1'b1)));
+
+    a_select_open :
+    assert property (@(posedge clk) disable iff (!rst_n) select_valid |-> read_open[select_id]);
+
     // Leave the cut with nothing open
     a_cut_ends_idle :
     assert property (@(posedge clk) disable iff (!rst_n) track && $fell(
@@ -206,5 +218,10 @@ bind cpo_chk_responder cpo_chk_responder_sva #(
     .resp_rlast(resp_rlast),
     .resp_rready(resp_rready),
     .outstanding(outstanding),
-    .w_ahead(w_ahead_reg)
+    .w_ahead(w_ahead_reg),
+    .ready_any(ready_any),
+    .b_pick(b_pick_reg),
+    .read_open(read_open),
+    .select_valid(select_valid_reg),
+    .select_id(select_id_reg)
 );

@@ -15,12 +15,15 @@ module cpo_delay_line_sva #(
     input logic [$clog2(DEPTH)-1:0] wr_ptr,
     input logic [$clog2(DEPTH)-1:0] rd_ptr,
     input logic [$clog2(DEPTH+1)-1:0] fill,
-    input logic filled
+    input logic [`CPO_SKEW_W-1:0] skew_taken
 );
 
     logic [WIDTH-1:0] history[DEPTH];
     logic [DEPTH-1:0] history_valid;
     logic first_cycle;
+    logic filled;
+
+    assign filled = (fill >= skew);
 
     // Keep an independent copy of the last DEPTH inputs
     always_ff @(posedge clk) begin
@@ -51,6 +54,9 @@ module cpo_delay_line_sva #(
     a_skew_stable :
     assert property (@(posedge clk) disable iff (!rst_n) record && $past(record) |-> $stable(skew));
 
+    a_skew_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) record |-> skew_taken == skew);
+
     // Check the pointers
     a_pointer_range :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -58,9 +64,9 @@ module cpo_delay_line_sva #(
 
     a_pointer_distance :
     assert property (@(posedge clk) disable iff (!rst_n || first_cycle)
-        skew >= 2 && skew <= DEPTH && $stable(
+        skew >= 3 && skew <= DEPTH && $stable(
         skew
-    ) |-> rd_ptr == (32'(wr_ptr) + DEPTH + 1 - 32'(skew)) % DEPTH);
+    ) |-> rd_ptr == (32'(wr_ptr) + DEPTH + 2 - 32'(skew)) % DEPTH);
 
     a_clear :
     assert property (@(posedge clk) disable iff (!rst_n) !record |=> wr_ptr == 0 && fill == 0);
@@ -76,7 +82,7 @@ module cpo_delay_line_sva #(
         skew >= 1 && skew <= DEPTH |-> filled == history_valid[skew-1]);
 
     a_delayed_data :
-    assert property (@(posedge clk) disable iff (!rst_n) filled |-> out_data == history[skew-1]);
+    assert property (@(posedge clk) disable iff (!rst_n) filled |-> out_data === history[skew-1]);
 
     a_quiet_until_filled :
     assert property (@(posedge clk) disable iff (!rst_n) !filled |-> out_data == '0);
@@ -96,5 +102,5 @@ bind cpo_delay_line cpo_delay_line_sva #(
     .wr_ptr(wr_ptr_reg),
     .rd_ptr(rd_ptr_reg),
     .fill(fill_reg),
-    .filled(filled)
+    .skew_taken(skew_reg)
 );

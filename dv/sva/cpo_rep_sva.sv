@@ -157,7 +157,7 @@ bind cpo_rep cpo_rep_sva #(
     .chk_cut(chk_cut),
     .irq_freeze(irq_freeze),
     .chk_outstanding(chk_outstanding),
-    .line_b_filled(u_line_b.filled),
+    .line_b_filled(u_line_b.fill_reg >= cfg_skew),
     .checker_slices_busy(g_core[1].aw_m_valid | g_core[1].w_m_valid | g_core[1].ar_m_valid
         | slice_bvalid[1] | slice_rvalid[1]),
     .irq_sync(irq_sync),
