@@ -1,0 +1,340 @@
+// Gated write buffer checks
+
+`include "cpo_defs.vh"
+
+module cpo_gate_sva #(
+    parameter int LINES = `CPO_LINES
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Pair side
+    input logic s_axi_awvalid,
+    input logic s_axi_awready,
+    input logic s_axi_wvalid,
+    input logic s_axi_wready,
+    input logic [`CPO_FID_W-1:0] s_axi_bid,
+    input logic [`CPO_RESP_W-1:0] s_axi_bresp,
+    input logic s_axi_bvalid,
+    input logic s_axi_bready,
+    input logic s_axi_arvalid,
+    input logic s_axi_arready,
+    input logic [`CPO_FID_W-1:0] s_axi_rid,
+    input logic [`CPO_DATA_W-1:0] s_axi_rdata,
+    input logic [`CPO_RESP_W-1:0] s_axi_rresp,
+    input logic s_axi_rlast,
+    input logic s_axi_rvalid,
+    input logic s_axi_rready,
+
+    // Fabric side
+    input logic [`CPO_FID_W-1:0] m_axi_awid,
+    input logic [`CPO_ADDR_W-1:0] m_axi_awaddr,
+    input logic [`CPO_LEN_W-1:0] m_axi_awlen,
+    input logic [`CPO_SIZE_W-1:0] m_axi_awsize,
+    input logic [`CPO_BURST_W-1:0] m_axi_awburst,
+    input logic [`CPO_CACHE_W-1:0] m_axi_awcache,
+    input logic [`CPO_PROT_W-1:0] m_axi_awprot,
+    input logic m_axi_awvalid,
+    input logic m_axi_awready,
+    input logic [`CPO_DATA_W-1:0] m_axi_wdata,
+    input logic [`CPO_STRB_W-1:0] m_axi_wstrb,
+    input logic m_axi_wlast,
+    input logic m_axi_wvalid,
+    input logic m_axi_wready,
+    input logic m_axi_bvalid,
+    input logic m_axi_bready,
+    input logic [`CPO_FID_W-1:0] m_axi_arid,
+    input logic [`CPO_ADDR_W-1:0] m_axi_araddr,
+    input logic [`CPO_LEN_W-1:0] m_axi_arlen,
+    input logic [`CPO_CACHE_W-1:0] m_axi_arcache,
+    input logic m_axi_arvalid,
+    input logic m_axi_arready,
+    input logic m_axi_rvalid,
+    input logic m_axi_rready,
+
+    // Control and state
+    input logic lock_active,
+    input logic gate_discard,
+    input logic epoch_commit,
+    input logic gate_ckpt_req,
+    input logic gate_empty,
+    input logic gate_open_busy,
+    input logic pass_reg,
+    input logic [$clog2(LINES):0] head_reg,
+    input logic [$clog2(LINES):0] commit_reg,
+    input logic [$clog2(LINES):0] tail_reg,
+    input logic [$clog2(LINES):0] ack_ptr,
+    input logic [LINES-1:0] line_valid_reg,
+    input logic [LINES-1:0] line_open_reg,
+    input logic alloc,
+    input logic full,
+    input logic free_go,
+    input logic [LINES-1:0] fwd_held_lines,
+    input logic [LINES-1:0] read_held_lines
+);
+
+    localparam int IDX_W = $clog2(LINES);
+    localparam int PTR_W = IDX_W + 1;
+    localparam int OPEN_LIMIT = LINES * `CPO_GATE_OPEN_LIMIT / `CPO_LINES;
+    localparam int RESERVE = LINES - OPEN_LIMIT;
+
+    default clocking cb @(posedge clk);
+    endclocking
+
+    // Take the reset as sampled at the edge, because it is synchronous
+    // verilog_format: off
+    default disable iff (!$sampled(rst_n));
+    // verilog_format: on
+
+    // Distances around the ring, from the oldest line
+    logic [PTR_W-1:0] to_ack;
+    logic [PTR_W-1:0] to_commit;
+    logic [PTR_W-1:0] to_tail;
+    logic [PTR_W-1:0] open_count;
+
+    assign to_ack = ack_ptr - head_reg;
+    assign to_commit = commit_reg - head_reg;
+    assign to_tail = tail_reg - head_reg;
+    assign open_count = tail_reg - commit_reg;
+
+    // Check the outputs hold until taken
+    a_m_aw_held :
+    assert property (m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+        {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awcache}
+    ));
+
+    a_m_w_held :
+    assert property (m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+        {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+    ));
+
+    a_m_ar_held :
+    assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+        {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arcache}
+    ));
+
+    a_s_b_held :
+    assert property (s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
+        {s_axi_bid, s_axi_bresp}
+    ));
+
+    a_s_r_held :
+    assert property (s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
+        {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}
+    ));
+
+    // Check nothing is taken or offered in reset
+    a_reset_closed :
+    assert property (disable iff (1'b0) !rst_n |-> !s_axi_awready && !s_axi_wready &&
+        !s_axi_arready && !m_axi_bready && !m_axi_rready);
+
+    a_reset_quiet :
+    assert property (disable iff (1'b0) !rst_n && $past(
+        !rst_n
+    ) |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !s_axi_bvalid && !s_axi_rvalid);
+
+    // Check the pointer order head, ack, commit, tail
+    a_ack_before_commit :
+    assert property (to_ack <= to_commit);
+
+    a_commit_before_tail :
+    assert property (to_commit <= to_tail);
+
+    a_tail_in_range :
+    assert property (to_tail <= PTR_W'(LINES));
+
+    a_full_flag :
+    assert property (full == (to_tail == PTR_W'(LINES)));
+
+    // Check valid and open bits follow the pointers
+    for (genvar line = 0; line < LINES; line++) begin : g_line
+        logic [IDX_W-1:0] from_head;
+        logic [IDX_W-1:0] from_commit;
+
+        assign from_head   = IDX_W'(line) - head_reg[IDX_W-1:0];
+        assign from_commit = IDX_W'(line) - commit_reg[IDX_W-1:0];
+
+        a_valid_in_ring :
+        assert property (line_valid_reg[line] |-> ({1'b0, from_head} < to_tail));
+
+        a_waiting_line_valid :
+        assert property (({1'b0, from_head} >= to_ack) && ({1'b0, from_head} < to_tail) |->
+            line_valid_reg[line]);
+
+        a_open_in_epoch :
+        assert property (line_open_reg[line] == ({1'b0, from_commit} < open_count));
+    end
+
+    // Check a line is freed only after its response and once no read needs it
+    a_free_after_b :
+    assert property (free_go |-> (to_ack != '0 || (m_axi_bvalid && !pass_reg)) &&
+        !fwd_held_lines[head_reg[IDX_W-1:0]] && !read_held_lines[head_reg[IDX_W-1:0]]);
+
+    a_job_line_kept :
+    assert property ((fwd_held_lines & ~line_valid_reg & ~line_open_reg) == '0);
+
+    // Count stores that arrive once a checkpoint is due
+    logic [PTR_W-1:0] late_stores;
+    logic due_seen;
+    logic discard_seen;
+    logic due;
+
+    assign due = gate_ckpt_req || (open_count >= PTR_W'(OPEN_LIMIT));
+
+    always @(posedge clk) begin
+        discard_seen <= gate_discard;
+        if (!rst_n || epoch_commit || (gate_discard && !discard_seen)) begin
+            late_stores <= '0;
+            due_seen <= 1'b0;
+        end else begin
+            due_seen <= due_seen || due;
+            if (alloc && (due_seen || due) && (late_stores != '1)) begin
+                late_stores <= late_stores + 1'b1;
+            end
+        end
+    end
+
+    // Check open lines plus late stores stay within the buffer
+    a_open_within_limit :
+    assert property (lock_active |-> open_count <= PTR_W'(OPEN_LIMIT) + late_stores);
+
+    a_late_stores_fit :
+    assert property (lock_active |-> late_stores <= PTR_W'(RESERVE));
+
+    // Check the drain keeps fabric write order
+    logic [15:0] drain_outstanding;
+    logic device_outstanding;
+    logic drain_aw;
+    logic device_aw;
+
+    assign drain_aw  = !pass_reg && m_axi_awvalid && m_axi_awready;
+    assign device_aw = drain_aw && !m_axi_awcache[`CPO_CACHE_MODIFIABLE];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            drain_outstanding  <= '0;
+            device_outstanding <= 1'b0;
+        end else begin
+            drain_outstanding <= drain_outstanding + 16'(drain_aw) -
+                16'(!pass_reg && m_axi_bvalid && m_axi_bready);
+            if (device_aw) begin
+                device_outstanding <= 1'b1;
+            end else if (m_axi_bvalid && m_axi_bready) begin
+                device_outstanding <= 1'b0;
+            end
+        end
+    end
+
+    a_device_line_alone :
+    assert property (device_aw |-> drain_outstanding == '0);
+
+    a_nothing_passes_device_line :
+    assert property (device_outstanding |-> !drain_aw);
+
+    a_normal_line_id :
+    assert property (drain_aw && m_axi_awcache[`CPO_CACHE_MODIFIABLE] |->
+        m_axi_awid == `CPO_NORMAL_FID && m_axi_awsize == `CPO_SIZE_16B &&
+        m_axi_awburst == `CPO_BURST_INCR &&
+        32'(m_axi_awaddr[5:4]) + 32'(m_axi_awlen) < `CPO_BEATS_PER_LINE);
+
+    // Check the buffer answers every B from the fabric itself in lock
+    a_lock_buffers :
+    assert property (lock_active && !pass_reg |-> m_axi_bready);
+
+    // Check mode changes wait for an idle gate
+    a_pass_after_empty :
+    assert property ($rose(
+        pass_reg
+    ) |-> $past(
+        ack_ptr == tail_reg && line_valid_reg == '0 && !lock_active
+    ));
+
+    a_no_write_after_exit :
+    assert property (!pass_reg && !lock_active |-> !s_axi_awready);
+
+    a_open_epoch_closed_at_exit :
+    assert property ($fell(lock_active) |-> !gate_open_busy);
+
+    a_no_commit_in_discard :
+    assert property (!(epoch_commit && gate_discard));
+
+    a_empty_means_no_line :
+    assert property (gate_empty |-> $past(ack_ptr == tail_reg && line_valid_reg == '0));
+
+    c_full :
+    cover property (full);
+    c_commit_while_draining :
+    cover property (epoch_commit && to_ack != to_commit);
+    c_free_held :
+    cover property (to_ack != '0 && line_valid_reg[head_reg[IDX_W-1:0]]);
+    c_device_aw :
+    cover property (device_aw);
+    c_ckpt_request :
+    cover property (gate_ckpt_req && lock_active);
+
+endmodule
+
+bind cpo_gate cpo_gate_sva #(
+    .LINES(LINES)
+) u_gate_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_axi_awvalid(s_axi_awvalid),
+    .s_axi_awready(s_axi_awready),
+    .s_axi_wvalid(s_axi_wvalid),
+    .s_axi_wready(s_axi_wready),
+    .s_axi_bid(s_axi_bid),
+    .s_axi_bresp(s_axi_bresp),
+    .s_axi_bvalid(s_axi_bvalid),
+    .s_axi_bready(s_axi_bready),
+    .s_axi_arvalid(s_axi_arvalid),
+    .s_axi_arready(s_axi_arready),
+    .s_axi_rid(s_axi_rid),
+    .s_axi_rdata(s_axi_rdata),
+    .s_axi_rresp(s_axi_rresp),
+    .s_axi_rlast(s_axi_rlast),
+    .s_axi_rvalid(s_axi_rvalid),
+    .s_axi_rready(s_axi_rready),
+    .m_axi_awid(m_axi_awid),
+    .m_axi_awaddr(m_axi_awaddr),
+    .m_axi_awlen(m_axi_awlen),
+    .m_axi_awsize(m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_awcache(m_axi_awcache),
+    .m_axi_awprot(m_axi_awprot),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_wdata(m_axi_wdata),
+    .m_axi_wstrb(m_axi_wstrb),
+    .m_axi_wlast(m_axi_wlast),
+    .m_axi_wvalid(m_axi_wvalid),
+    .m_axi_wready(m_axi_wready),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bready(m_axi_bready),
+    .m_axi_arid(m_axi_arid),
+    .m_axi_araddr(m_axi_araddr),
+    .m_axi_arlen(m_axi_arlen),
+    .m_axi_arcache(m_axi_arcache),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_rvalid(m_axi_rvalid),
+    .m_axi_rready(m_axi_rready),
+    .lock_active(lock_active),
+    .gate_discard(gate_discard),
+    .epoch_commit(epoch_commit),
+    .gate_ckpt_req(gate_ckpt_req),
+    .gate_empty(gate_empty),
+    .gate_open_busy(gate_open_busy),
+    .pass_reg(pass_reg),
+    .head_reg(head_reg),
+    .commit_reg(commit_reg),
+    .tail_reg(tail_reg),
+    .ack_ptr(ack_ptr),
+    .line_valid_reg(line_valid_reg),
+    .line_open_reg(line_open_reg),
+    .alloc(alloc),
+    .full(full),
+    .free_go(free_go),
+    .fwd_held_lines(fwd_held_lines),
+    .read_held_lines(read_held_lines)
+);
