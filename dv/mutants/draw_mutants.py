@@ -8,6 +8,8 @@ import subprocess
 import tempfile
 
 SKIP_FILES = {"cpo_top.v", "cpo_pair.v"}
+# Phase machines: every line counts as control
+CONTROL_FILES = {"cpo_seq.v", "cpo_align.v"}
 CONTROL_WORDS = re.compile(
     r"\b(if|case)\b|state|phase|valid|ready|_req|_ack|ptr|count|full|empty|done|start|busy|"
     r"_en\b|pending|grant|lock|commit|discard|retry|timeout")
@@ -91,8 +93,10 @@ def main():
                 next_id = max(next_id, int(fields[0]) + 1)
 
     candidates = [line for line in candidate_lines(args.rtl) if line[:2] not in existing]
-    control = [line for line in candidates if CONTROL_WORDS.search(line[2])]
-    data = [line for line in candidates if not CONTROL_WORDS.search(line[2])]
+    def is_control(line):
+        return line[0] in CONTROL_FILES or bool(CONTROL_WORDS.search(line[2]))
+    control = [line for line in candidates if is_control(line)]
+    data = [line for line in candidates if not is_control(line)]
     print(f"draw: {len(control)} control and {len(data)} data lines to draw from")
 
     rows = []
