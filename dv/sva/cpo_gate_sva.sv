@@ -173,13 +173,14 @@ module cpo_gate_sva #(
     a_job_line_kept :
     assert property ((fwd_held_lines & ~line_valid_reg & ~line_open_reg) == '0);
 
-    // Count stores that arrive once a checkpoint is due
+    // Count stores that arrive once the open limit is reached. An earlier trigger
+    // (watermark, device access) leaves more room than the reserve, so it starts no count.
     logic [PTR_W-1:0] late_stores;
     logic due_seen;
     logic discard_seen;
     logic due;
 
-    assign due = gate_ckpt_req || (open_count >= PTR_W'(OPEN_LIMIT));
+    assign due = open_count >= PTR_W'(OPEN_LIMIT);
 
     always @(posedge clk) begin
         discard_seen <= gate_discard;

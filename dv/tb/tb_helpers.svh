@@ -41,6 +41,11 @@ task automatic reg_expect(input [11:0] addr, input [31:0] expected, input [31:0]
   apb_command(1'b0, addr, 32'd0, 4'h0, `TB_APB_OKAY, 1'b1, expected, mask);
 endtask
 
+// A read of an unmapped address: PSLVERR and zero data
+task automatic reg_unmapped(input [11:0] addr);
+  apb_command(1'b0, addr, 32'd0, 4'h0, `TB_APB_REFUSED, 1'b1, 32'd0, 32'hFFFF_FFFF);
+endtask
+
 // A write that must be refused and change nothing
 task automatic reg_refused(input [11:0] addr, input [31:0] data, input [3:0] strb);
   reg [31:0] before_value;

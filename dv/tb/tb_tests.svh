@@ -224,12 +224,12 @@ task automatic test_reset_regs;
       end
 
     note("checking unmapped reads");
-    reg_expect(12'h010, 32'd0, 32'hFFFF_FFFF);
-    reg_expect(12'h0FC, 32'd0, 32'hFFFF_FFFF);
-    reg_expect(pair_reg(0, 8'h34), 32'd0, 32'hFFFF_FFFF);
-    reg_expect(pair_reg(1, 8'h7C), 32'd0, 32'hFFFF_FFFF);
-    reg_expect(12'h300, 32'd0, 32'hFFFF_FFFF);
-    reg_expect(12'hFFC, 32'd0, 32'hFFFF_FFFF);
+    reg_unmapped(12'h010);
+    reg_unmapped(12'h0FC);
+    reg_unmapped(pair_reg(0, 8'h34));
+    reg_unmapped(pair_reg(1, 8'h7C));
+    reg_unmapped(12'h300);
+    reg_unmapped(12'hFFC);
 
     note("checking refused writes to the common block");
     reg_refused(12'h010, 32'h1234_5678, 4'hF);

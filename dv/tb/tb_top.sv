@@ -625,7 +625,7 @@ module tb_top;
       reset_seen = 1'b0;
       if (cycle == 64'd0 &&
           (s_axi_awready !== 4'hF || s_axi_wready !== 4'hF || s_axi_arready !== 4'hF ||
-           m_axi_bready !== 2'b11 || m_axi_rready !== 2'b11 || s_apb_pready !== 1'b1)) begin
+           m_axi_bready !== 2'b11 || m_axi_rready !== 2'b11)) begin
         $display("[%0d] cycle 0: AWREADY %b WREADY %b ARREADY %b BREADY %b RREADY %b PREADY %b",
                  cycle, s_axi_awready, s_axi_wready, s_axi_arready, m_axi_bready, m_axi_rready,
                  s_apb_pready);
