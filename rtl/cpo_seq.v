@@ -180,6 +180,8 @@ module cpo_seq (
     wire request_pending;
     wire [`CPO_MODE_W-1:0] request_mode;
     wire lock_idle;
+    wire exit_waiting;
+    wire exit_from_ckpt;
     wire steady;
     wire tmo_expired;
     wire align_own_done;
@@ -290,13 +292,21 @@ module cpo_seq (
     assign state_mismatch = (phase_reg == `CPO_PH_CK_COMPARE) && ckpt_done && !ckpt_match;
     assign rollback_now   = (cmp_enable_reg && cmp_mismatch) || state_mismatch;
 
+    // Let an exit that waits behind a checkpoint use that checkpoint
+    assign exit_waiting = request_pending && (request_mode == `CPO_MODE_SPLIT);
+    assign exit_from_ckpt = (phase_reg == `CPO_PH_CK_COMPARE) && ckpt_done && !exit_active_reg &&
+        exit_waiting && !fault_now && !rollback_now;
+
     // Start, complete or queue a mode request
     always @* begin
         queued_next = queued_reg;
         queued_mode_next = queued_mode_reg;
         start_entry = 1'b0;
         start_exit = 1'b0;
-        if (steady && request_pending) begin
+        if (exit_from_ckpt) begin
+            queued_next = 1'b0;
+            start_exit = 1'b1;
+        end else if (steady && request_pending) begin
             queued_next = 1'b0;
             if ((phase_reg == `CPO_PH_SPLIT) && (request_mode == `CPO_MODE_LOCK)) begin
                 start_entry = 1'b1;
@@ -457,7 +467,7 @@ module cpo_seq (
                 end
 
                 `CPO_PH_CK_COMPARE: begin
-                    if (ckpt_done && exit_active_reg) begin
+                    if (ckpt_done && (exit_active_reg || exit_from_ckpt)) begin
                         // Take the checker off the delay line and flush it
                         phase_next = `CPO_PH_EX_FLUSH;
                         ev_ckpt_next = 1'b1;

@@ -84,10 +84,12 @@ module cpo_seq_sva (
     a_busy_request_queued :
     assert property (
         mode_req_valid && mode_req_ready && !steady_phase && !fault_event
-        |=> st_queued || (st_mode == `CPO_MODE_FAULT));
+        |=> st_queued || (st_mode == `CPO_MODE_FAULT) || (st_phase == `CPO_PH_EX_FLUSH));
 
+    // A queued exit may be served by the checkpoint it waited behind
     a_queue_kept :
-    assert property (st_queued && !steady_phase |=> st_queued || (st_mode == `CPO_MODE_FAULT));
+    assert property (st_queued && !steady_phase
+        |=> st_queued || (st_mode == `CPO_MODE_FAULT) || (st_phase == `CPO_PH_EX_FLUSH));
 
     // Check one-cycle pulses
     a_pulse_align_start :
