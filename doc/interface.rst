@@ -717,7 +717,9 @@ A write to MODE_REQ is a mode request. The pair has a queue one request deep.
 * A request taken while the pair is busy (entry, checkpoint, rollback or exit)
   is queued, shown in STATUS[12] and STATUS[17:16], and runs when the pair is
   next steady. An exit request that finds a checkpoint trigger pending runs
-  first, and its own checkpoint serves the trigger.
+  first, and its own checkpoint serves the trigger. An exit request queued
+  while a checkpoint compares is served by that checkpoint when it matches, so
+  the exit goes on from the commit without a second checkpoint.
 * A request that finds the queue full, or the pair in fault mode, is refused
   with PSLVERR and counted in CNT_REFUSED. It has no other effect.
 
