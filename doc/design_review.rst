@@ -42,8 +42,10 @@ and run at LINES = 256 and LINES = 8.
      - A drained core in lock mode keeps its waiting device load un-retired
        until ``drain_req`` falls. The log keeps that read as the first entry of
        the new epoch.
-     - Not yet written (slow device read across a checkpoint, divergence in the
-       next epoch, device pops counted).
+     - ``device_checkpoint`` (device reads held across checkpoints, counted)
+       and ``device_replay`` (divergence in a later epoch, device pops checked
+       against committed loads by the reference model). The slow-device
+       variant is not yet written.
    * - 4
      - A diverged checker issues an AR the primary never made and its flush
        never completes. The primary's last responses reach the checker after
@@ -53,8 +55,9 @@ and run at LINES = 256 and LINES = 8.
      - During a rollback the checker is cut off the delay line and a responder
        answers its outstanding requests. The delay line clears at the flush
        request.
-     - Not yet written (divergence with a request on one core only, rollback
-       time measured).
+     - ``rollback_budget_64`` and ``rollback_budget_512`` (rollback time
+       measured against N + 64). A divergence where only one core issues a
+       request is not yet written.
    * - 5
      - At skew 16 an interrupt reaches the checker 16 cycles after the
        primary. A state read in that window mismatches, and at retry limit 0
@@ -116,8 +119,9 @@ and run at LINES = 256 and LINES = 8.
      - A faulty device AR reaches the device before the comparator flags it,
        and the device state can't be rolled back.
      - critical
-     - In lock mode a device read is held at least skew + 3 cycles after it is
-       taken. A rollback meanwhile answers it with zero data.
+     - In lock mode a device read is held at least skew + 4 cycles after it is
+       taken (the protocol model showed skew + 3 to be one cycle short). A
+       rollback meanwhile answers it with zero data.
      - ``gate.device_read_hold``, ``gate.discard_state``.
    * - 13
      - In split mode a drained core keeps an issued device load un-retired, so
