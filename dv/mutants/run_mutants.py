@@ -72,7 +72,8 @@ def run_row(row, work, timeout, templates, mutate=True):
     output = run.stdout.decode(errors="replace")
     with open(os.path.join(folder, "run.log"), "w") as handle:
         handle.write(output)
-    if not re.search(rf"^TEST {re.escape(test)}\b", output, re.M):
+    # Both testbenches print the test name when they start
+    if not re.search(rf"\b{re.escape(test)}\b", output):
         return ident, "BUILD-ERROR", "the test never started (no kill)"
     if (re.search(rf"^FAIL {re.escape(test)}\b", output, re.M) or run.returncode != 0 or
             not re.search(rf"^PASS {re.escape(test)}\s*$", output, re.M)):
