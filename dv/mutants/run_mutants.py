@@ -48,7 +48,11 @@ def run_row(row, work, timeout, templates, mutate=True):
             lines = handle.readlines()
         number = int(row["line"])
         if number > len(lines) or lines[number - 1].strip() != row["old"]:
-            return ident, "LINE-GONE", "the drawn line no longer matches the source"
+            # Follow the line when edits above it have moved it
+            places = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+            if len(places) != 1:
+                return ident, "LINE-GONE", "the drawn line is no longer in the source once"
+            number = places[0]
         indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
         lines[number - 1] = indent + row["new"] + "\n"
         with open(path, "w") as handle:
