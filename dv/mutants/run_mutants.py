@@ -29,8 +29,8 @@ def file_list(list_path, rtl_copy):
             line = line.strip()
             if not line or line.startswith("//") or line.startswith("#"):
                 continue
-            line = re.sub(r"(^|\+incdir\+|-I)rtl/", lambda m: m.group(1) + rtl_copy + "/", line)
-            line = re.sub(r"(^|\+incdir\+|-I)rtl$", lambda m: m.group(1) + rtl_copy, line)
+            line = re.sub(r"(^|\+incdir\+|-I|-y\s+)rtl/", lambda m: m.group(1) + rtl_copy + "/", line)
+            line = re.sub(r"(^|\+incdir\+|-I|-y\s+)rtl$", lambda m: m.group(1) + rtl_copy, line)
             out.append(line)
     return out
 
@@ -50,8 +50,10 @@ def run_row(row, work, timeout, templates, mutate=True):
         if number > len(lines) or lines[number - 1].strip() != row["old"]:
             # Follow the line when edits above it have moved it
             places = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
-            if len(places) != 1:
-                return ident, "LINE-GONE", "the drawn line is no longer in the source once"
+            places.sort(key=lambda place: abs(place - number))
+            if not places or (len(places) > 1 and
+                              abs(places[0] - number) == abs(places[1] - number)):
+                return ident, "LINE-GONE", "the drawn line is no longer in the source"
             number = places[0]
         indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
         lines[number - 1] = indent + row["new"] + "\n"
