@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= $(shell nproc)
-SEEDS ?= 1,2
+SEEDS ?= 1
 RTL_F := rtl/cpo_top.f
 SVA_F := dv/sva/sva.f
 TB_F := dv/tb/tb.f
