@@ -100,11 +100,14 @@ CI without failing it.
   and `cpo_gate`, which combine ready logic over three units in one cycle. This is the second
   attempt at the clock (the first missed by 93.6 ps on a different path, since fixed). Layout
   (`make pnr`) has not been run.
-- `mismatch_lanes`, `rollback_budget_64` (some seeds), `retry_limit_0`, `retry_limit_7` and
-  `write_error` fail. In a rollback or a fault the gate can discard a line that a forwarding
-  job still holds (assertion `a_job_line_kept`), and after a fault the reference model sees
-  a write of an uncommitted epoch reach the fabric. Until this is fixed a fault in lock mode
-  can corrupt data, so it is a release blocker.
+- `retry_limit_0`, `retry_limit_7` and `write_error` fail: writes that the primary issues
+  while a fault from lock mode is being entered are taken in discard state but still reach
+  the fabric once the fault is cleared (the gate does not hold its discard state while
+  `lock_active` is low). Until this is fixed a fault in lock mode can let unverified writes
+  out, so it is a release blocker.
+- `mismatch_lanes` and `rollback_budget_64` pass their own checks, but in the team simulator
+  the gate's assertion `a_job_line_kept` fires just after a rollback starts: the discard can
+  free a line that a forwarding job still holds.
 - Gate unit test `free_after_b_8`: with 8 lines the gate takes a write for a new line while
   every line waits for its B.
 - The protocol model's rules for replayed device reads (no wait for log room, the same hold as
