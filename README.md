@@ -105,8 +105,9 @@ CI without failing it.
   the fabric once the fault is cleared (the gate does not hold its discard state while
   `lock_active` is low). Until this is fixed a fault in lock mode can let unverified writes
   out, so it is a release blocker.
-- `mismatch_lanes` and `rollback_budget_64` pass their own checks, but in the team simulator
-  the gate's assertion `a_job_line_kept` fires just after a rollback starts: the discard can
+- `mismatch_lanes`, `rollback_budget_64` and `rollback_budget_512` pass their own checks in
+  at least one simulator, but the gate's assertion `a_job_line_kept` fires just after a
+  rollback starts (the team simulator reports it, Verilator stops on it): the discard can
   free a line that a forwarding job still holds.
 - Gate unit test `free_after_b_8`: with 8 lines the gate takes a write for a new line while
   every line waits for its B.
