@@ -65,7 +65,7 @@ and `dv/unit/gate/tests.txt`), unless the known-issues list says otherwise.
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint test elab mutants
+make -k lint test elab mutants
 ```
 
 Other targets: `make synth` (full-size synthesis and timing at 450 MHz, outside CI) and
