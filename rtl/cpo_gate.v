@@ -119,6 +119,7 @@ module cpo_gate #(
     localparam [PRODUCT_W-1:0] WMARK_FACTOR = WMARK_FACTOR_WIDE[PRODUCT_W-1:0];
     localparam [3:0] PROT_PENDING_MAX = 4'd7;
     localparam [`CPO_SKEW_W:0] FLAG_LATENCY = 3;
+    localparam [`CPO_SKEW_W:0] AGE_ZERO = 0;
 
     // Register the inputs
     reg pass_reg;
@@ -177,9 +178,13 @@ module cpo_gate #(
     );
 
     // Keep an exclusive or multi-line read out while the gate drains after an exit
+    // The check is registered, so after an exit a read is taken at most every other cycle. This
+    // keeps ARREADY off the request's own payload and out of the mux's timing.
+    reg  ar_clear_reg;
     wire ar_in_crosses;
     wire ar_in_ready;
     wire ar_open;
+    wire post_exit;
 
     cpo_gate_span u_ar_span (
         .offset(s_axi_araddr[5:0]),
@@ -189,7 +194,16 @@ module cpo_gate #(
         .crosses(ar_in_crosses)
     );
 
-    assign ar_open = pass_reg || lock_active || !(s_axi_arlock || ar_in_crosses);
+    assign post_exit = !pass_reg && !lock_active;
+    assign ar_open   = !post_exit || ar_clear_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            ar_clear_reg <= 1'b0;
+        end else begin
+            ar_clear_reg <= s_axi_arvalid && !s_axi_arready && !s_axi_arlock && !ar_in_crosses;
+        end
+    end
     assign s_axi_arready = ar_in_ready && ar_open;
 
     cpo_axi_slice #(
@@ -231,8 +245,9 @@ module cpo_gate #(
     wire aw_taken_discarding;
     wire aw_taken_parity;
 
-    assign {aw_taken_discarding, aw_taken_parity, aw_id, aw_addr, aw_len, aw_size, aw_burst, aw_lock,
-            aw_cache, aw_prot} = aw_data;
+    assign {aw_taken_discarding, aw_taken_parity} = aw_data[AW_W-1:A_W];
+    assign {aw_id, aw_addr, aw_len, aw_size, aw_burst, aw_lock, aw_cache, aw_prot} =
+        aw_data[A_W-1:0];
     assign {w_wdata, w_wstrb, w_wlast} = w_data;
 
     // Line FIFO state
@@ -254,13 +269,14 @@ module cpo_gate #(
     wire commit_now;
     wire discard_now;
     wire alloc;
-    wire [`CPO_TAG_W-1:0] alloc_tag;
     wire alloc_device;
+    wire [`CPO_TAG_W-1:0] alloc_tag;
     wire free_go;
     wire [LINES-1:0] fwd_held_lines;
     wire [LINES-1:0] read_held_lines;
     wire [PTR_W-1:0] acked_count;
     wire [LINES-1:0] held_lines;
+    wire [LINES-1:0] line_live;
     wire drain_b;
 
     assign head_index = head_reg[IDX_W-1:0];
@@ -341,6 +357,7 @@ module cpo_gate #(
             end
 
             assign line_tag_flat[line*`CPO_TAG_W+:`CPO_TAG_W] = line_tag_reg[line];
+            assign line_live[line] = line_valid_reg[line] && !acked;
         end
     endgenerate
 
@@ -356,15 +373,15 @@ module cpo_gate #(
     assign pass_idle = (wr_count_reg == {COUNT_W{1'b0}}) && (route_count_reg == {COUNT_W{1'b0}}) &&
         !aw_routed_reg;
     assign buffer_idle = lines_clear && !intake_busy && !drain_busy;
-    assign aw_open = pass_reg || lock_active;
+    assign aw_open = pass_reg || lock_active || gate_discard;
 
     always @(posedge clk) begin
         if (!rst_n) begin
             pass_reg <= 1'b1;
         end else if (pass_reg) begin
-            pass_reg <= !(lock_active && pass_idle);
+            pass_reg <= !((lock_active || gate_discard) && pass_idle);
         end else begin
-            pass_reg <= !lock_active && buffer_idle;
+            pass_reg <= !lock_active && !gate_discard && buffer_idle;
         end
     end
 
@@ -377,7 +394,7 @@ module cpo_gate #(
     wire pass_b_go;
     wire b_in_ready;
 
-    assign aw_push = pass_reg && !lock_active && aw_valid && !aw_routed_reg &&
+    assign aw_push = pass_reg && !lock_active && !gate_discard && aw_valid && !aw_routed_reg &&
         (route_count_reg != ROUTE_MAX);
     assign pass_aw_valid = pass_reg && aw_valid && (aw_routed_reg || aw_push);
     assign pass_aw_go = pass_aw_valid && m_axi_awready;
@@ -484,7 +501,9 @@ module cpo_gate #(
             wire drain_here = drain_rd_en && (drain_rd_index[0] == bank);
             wire job_here = job_rd_en && (job_rd_index[0] == bank);
             wire write_here = ram_wr_en && (ram_wr_index[0] == bank);
-            wire [ROW_W-1:0] read_row = drain_here ? drain_rd_index[IDX_W-1:1] : job_rd_index[IDX_W-1:1];
+            wire [ROW_W-1:0] drain_row = drain_rd_index[IDX_W-1:1];
+            wire [ROW_W-1:0] job_row = job_rd_index[IDX_W-1:1];
+            wire [ROW_W-1:0] read_row = drain_here ? drain_row : job_row;
 
             cpo_ram_1r1w #(
                 .DEPTH(BANK_LINES),
@@ -665,6 +684,7 @@ module cpo_gate #(
         .pipe_mode(lock_active || !pass_reg),
         .line_tag(line_tag_flat),
         .line_valid(line_valid_reg),
+        .line_live(line_live),
         .held_lines(read_held_lines),
         .job_free(job_free),
         .job_alloc(job_alloc),
@@ -789,7 +809,7 @@ module cpo_gate #(
     );
 
     // Convert the watermark to lines at entry
-    // The factor 1311 / 2^17 stands in for a divide by 100 and is exact for every percentage in range.
+    // The factor 1311 / 2^17 replaces a divide by 100 and is exact from 25 to 100 percent.
     reg [PTR_W-1:0] wmark_lines_reg;
     /* verilator lint_off UNUSEDSIGNAL */
     wire [PRODUCT_W-1:0] wmark_product;
@@ -815,8 +835,11 @@ module cpo_gate #(
     reg ckpt_req_reg;
     wire device_read_taken;
     wire ar_in_refused;
+    wire device_read_due;
 
     // Time a held device read from the cycle its AR is taken
+    assign device_read_due = device_read_reg && (device_read_age_reg == AGE_ZERO) &&
+        (commit_reg != tail_reg);
     assign ar_in_refused = lock_active && (ar_in_crosses || s_axi_arlock ||
         (!s_axi_arcache[`CPO_CACHE_MODIFIABLE] && (s_axi_arlen != {`CPO_LEN_W{1'b0}})));
     assign device_read_taken = s_axi_arvalid && s_axi_arready && lock_active &&
@@ -827,7 +850,7 @@ module cpo_gate #(
         if (!rst_n) begin
             device_write_reg <= 1'b0;
             device_read_reg <= 1'b0;
-            device_read_age_reg <= {(`CPO_SKEW_W + 1) {1'b0}};
+            device_read_age_reg <= AGE_ZERO;
             ckpt_req_reg <= 1'b0;
         end else begin
             if (device_read_taken) begin
@@ -837,7 +860,7 @@ module cpo_gate #(
                 if ((slot_ar_valid && slot_ar_ready) || dev_answer) begin
                     device_read_reg <= 1'b0;
                 end
-                if (device_read_age_reg != {(`CPO_SKEW_W + 1) {1'b0}}) begin
+                if (device_read_age_reg != AGE_ZERO) begin
                     device_read_age_reg <= device_read_age_reg - 1'b1;
                 end
             end
@@ -848,8 +871,7 @@ module cpo_gate #(
             end
             ckpt_req_reg <= lock_active && !gate_discard &&
                 ((open_count >= wmark_lines_reg) || (open_count >= OPEN_LIMIT) ||
-                 device_write_reg || (device_read_reg && (device_read_age_reg == {(`CPO_SKEW_W + 1) {1'b0}}) &&
-                                      (commit_reg != tail_reg)));
+                 device_write_reg || device_read_due);
         end
     end
 

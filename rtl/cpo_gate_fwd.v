@@ -158,7 +158,13 @@ module cpo_gate_fwd #(
     );
 
     // Pick the oldest matched line, counting from the head
+    reg pick_valid_reg;
+    reg [IDX_W-1:0] pick_index_reg;
+    reg [JOB_W-1:0] pick_job_reg;
+    reg merge_valid_reg;
+    reg [JOB_W-1:0] merge_job_reg;
     wire [LINES-1:0] order_map;
+    wire [LINES-1:0] picked_line;
     wire [LINES-1:0] at_or_after_head;
     wire upper_any;
     wire lower_any;
@@ -169,10 +175,12 @@ module cpo_gate_fwd #(
     generate
         for (line = 0; line < LINES; line = line + 1) begin : g_age
             assign at_or_after_head[line] = line >= head_index;
+            assign picked_line[line] = pick_valid_reg && (pick_index_reg == line);
         end
     endgenerate
 
-    assign order_map = job_map_reg[order_job];
+    // Leave out the line already picked, whose bit clears only when it is read
+    assign order_map = job_map_reg[order_job] & ~picked_line;
 
     cpo_pick_lowest #(
         .WIDTH(LINES)
@@ -191,17 +199,14 @@ module cpo_gate_fwd #(
     );
 
     // Read each line from the bank the drain leaves free
-    reg pick_valid_reg;
-    reg [IDX_W-1:0] pick_index_reg;
-    reg [JOB_W-1:0] pick_job_reg;
-    reg merge_valid_reg;
-    reg [JOB_W-1:0] merge_job_reg;
+    wire pick_free;
     wire pick_go;
     wire read_go;
 
-    assign pick_go = order_valid && !pick_valid_reg && lower_any;
-    assign order_pop = order_valid && !pick_valid_reg && !lower_any;
     assign read_go = pick_valid_reg && !(drain_rd_en && (drain_rd_bank == pick_index_reg[0]));
+    assign pick_free = !pick_valid_reg || read_go;
+    assign pick_go = order_valid && pick_free && lower_any;
+    assign order_pop = order_valid && pick_free && !lower_any;
     assign rd_en = read_go;
     assign rd_index = pick_index_reg;
 
@@ -265,6 +270,7 @@ module cpo_gate_fwd #(
     reg [`CPO_STRB_W-1:0] own_bytes;
     wire own_any;
     wire own_ready;
+    wire [JOBS-1:0] merging_job;
 
     always @(*) begin
         own_data  = {`CPO_DATA_W{1'b0}};
@@ -279,8 +285,11 @@ module cpo_gate_fwd #(
         end
     end
 
-    assign own_any   = |own;
-    assign own_ready = |(own & job_ready_reg);
+    assign own_any = |own;
+    // A job marked ready may still have its last line in the merge stage
+    assign merging_job = merge_valid_reg ? ({{(JOBS - 1) {1'b0}}, 1'b1} << merge_job_reg) :
+        {JOBS{1'b0}};
+    assign own_ready = |(own & job_ready_reg & ~merging_job);
 
     // Answer refused and overtaken reads
     reg answer_valid_reg;

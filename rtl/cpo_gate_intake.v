@@ -59,7 +59,7 @@ module cpo_gate_intake #(
     localparam IDX_W = $clog2(LINES);
     localparam ATTR_W = `CPO_TAG_W + `CPO_PROT_W + `CPO_CACHE_W + 7 + `CPO_SIZE_W + `CPO_BURST_W +
         `CPO_FID_W;
-    localparam B_DEPTH = 4;
+    localparam B_DEPTH = 8;
     localparam B_LEVEL_W = $clog2(B_DEPTH + 1);
     localparam [B_LEVEL_W-1:0] B_LAST_FREE = B_DEPTH - 1;
 

@@ -19,6 +19,7 @@ module cpo_gate_read #(
     input wire pipe_mode,
     input wire [LINES*`CPO_TAG_W-1:0] line_tag,
     input wire [LINES-1:0] line_valid,
+    input wire [LINES-1:0] line_live,
     output wire [LINES-1:0] held_lines,
 
     // Forwarding jobs
@@ -106,13 +107,13 @@ module cpo_gate_read #(
     // After an exit an exclusive or multi-line read waits for the pass-through
     assign wait_pass = !lock_active && (crosses || ar_data[A_LOCK]);
 
-    // Compare with every line
+    // Compare with every line whose B is still out
     reg [LINES-1:0] match_now;
     integer line;
 
     always @(*) begin
         for (line = 0; line < LINES; line = line + 1) begin
-            match_now[line] = line_valid[line] && (line_tag[line*`CPO_TAG_W+:`CPO_TAG_W] == ar_tag);
+            match_now[line] = line_live[line] && (line_tag[line*`CPO_TAG_W+:`CPO_TAG_W] == ar_tag);
         end
     end
 
@@ -172,9 +173,9 @@ module cpo_gate_read #(
 
     assign ar_ready = r2_take || (ar_issue && (sel == SEL_BYPASS));
 
-    // Keep the matched lines only while the read can go out, so a read waiting for a job
-    // lets the drain free its lines. Those lines then drop out of the match.
-    assign held_lines = r2_want ? r2_map_reg : {LINES{1'b0}};
+    // Keep the matched lines in the cycle the AR goes out, when they pass to the new job. A line
+    // freed earlier has its B back before the AR leaves, so it drops out of the match instead.
+    assign held_lines = (ar_issue && (sel == SEL_PIPE)) ? r2_map_reg : {LINES{1'b0}};
 
     assign job_alloc = ar_issue && (sel == SEL_PIPE) && r2_match;
     assign job_id = r2_data_reg[A_ID_LSB+:`CPO_FID_W];

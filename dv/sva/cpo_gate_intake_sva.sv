@@ -19,7 +19,7 @@ module cpo_gate_intake_sva #(
     input logic [$clog2(LINES)-1:0] tail_index,
     input logic i2_valid_reg,
     input logic i2_last_reg,
-    input logic [2:0] b_level,
+    input logic [3:0] b_level,
     input logic b_valid,
     input logic b_ready,
     input logic aw_valid,
@@ -29,7 +29,7 @@ module cpo_gate_intake_sva #(
     input logic w_last
 );
 
-    localparam int B_DEPTH = 4;
+    localparam int B_DEPTH = 8;
 
     default clocking cb @(posedge clk);
     endclocking

@@ -171,7 +171,7 @@ module cpo_gate_sva #(
         !fwd_held_lines[head_reg[IDX_W-1:0]] && !read_held_lines[head_reg[IDX_W-1:0]]);
 
     a_job_line_kept :
-    assert property ((fwd_held_lines & ~line_valid_reg & ~line_open_reg) == '0);
+    assert property (!gate_discard |-> (fwd_held_lines & ~line_valid_reg) == '0);
 
     // Count stores that arrive once the open limit is reached. An earlier trigger
     // (watermark, device access) leaves more room than the reserve, so it starts no count.
@@ -251,7 +251,10 @@ module cpo_gate_sva #(
     ));
 
     a_no_write_after_exit :
-    assert property (!pass_reg && !lock_active |-> !s_axi_awready);
+    assert property (!pass_reg && !lock_active && !gate_discard |-> !s_axi_awready);
+
+    a_no_pass_in_discard :
+    assert property (gate_discard |-> !(pass_reg && m_axi_awvalid));
 
     a_open_epoch_closed_at_exit :
     assert property ($fell(lock_active) |-> !gate_open_busy);
