@@ -187,7 +187,8 @@ module tb_core (
   reg [63:0] dirty_mask[0:DIRTY_LINES-1];
   integer dirty_victim;
 
-  // Write transactions between allocation and the last W beat
+  // Write transactions between allocation and the last W beat. Those not yet shown on AW
+  // still count against the 64-entry store buffer.
   reg [`CPO_ID_W-1:0] wq_id[0:WQ_DEPTH-1];
   reg [39:0] wq_addr[0:WQ_DEPTH-1];
   reg [7:0] wq_len[0:WQ_DEPTH-1];
@@ -1317,7 +1318,8 @@ module tb_core (
         else
           while (slots < WIDTH && rob_count > 0 && rob_done[rob_head] &&
                  !((rob_kind[rob_head] == `TB_K_ST || rob_kind[rob_head] == `TB_K_STL ||
-                    rob_kind[rob_head] == `TB_K_DST) && sb_count >= SB_DEPTH))
+                    rob_kind[rob_head] == `TB_K_DST) &&
+                   sb_count + (wq_alloc - wq_aw) >= SB_DEPTH))
             retire_head();
       end else if (draining && !flushing && !write_through() && rob_count > 0 &&
                    rob_kind[rob_head] == `TB_K_DLD && rob_done[rob_head])
