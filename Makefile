@@ -19,13 +19,27 @@ SLANG ?= slang
 include tools/tools.mk
 include tools/synth.mk
 
-.PHONY: all lint test elab mutants mutants-draw model clean \
+.PHONY: all lint test elab mutants mutants-draw model clean format format-check \
         lint-verilator lint-slang test-verilator test-icarus test-sim test-gate test-gate-sim
 
 all: lint test elab
 
 # Lint every shipped build
-lint: lint-verilator lint-slang
+lint: format-check lint-verilator lint-slang
+
+# Format the RTL with the project's settings
+VERIBLE_FORMAT ?= verible-verilog-format
+VERIBLE_FLAGS := --indentation_spaces=4 --column_limit=100
+
+format:
+	$(VERIBLE_FORMAT) $(VERIBLE_FLAGS) --inplace rtl/*.v
+
+format-check:
+	@echo "lint: checking the RTL's formatting"
+	@status=0; for file in rtl/*.v; do \
+	    $(VERIBLE_FORMAT) $(VERIBLE_FLAGS) $$file | diff -q - $$file > /dev/null || \
+	    { echo "lint: $$file is not formatted (run make format)"; status=1; }; \
+	done; exit $$status
 
 lint-verilator:
 	@echo "lint: verilator, behavioral RAM build"
@@ -50,7 +64,7 @@ lint-slang:
 # Self-checking tests
 test: test-sim test-gate-sim test-verilator test-gate test-icarus
 
-$(BUILD)/vl/Vtb_top: $(shell cat $(RTL_F) $(SVA_F) $(TB_F) 2>/dev/null | grep -v '^[-+]') $(wildcard rtl/*.vh)
+$(BUILD)/vl/Vtb_top: $(shell cat $(RTL_F) $(SVA_F) $(TB_F) 2>/dev/null | grep -v '^[-+]') $(wildcard rtl/*.vh dv/tb/*.svh)
 	@echo "test: building the top-level testbench with verilator"
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	    -Irtl -Idv/tb -f $(RTL_F) -f $(SVA_F) -f $(TB_F) --top-module tb_top \
@@ -63,7 +77,7 @@ test-verilator: | $(BUILD)
 	    --seeds $(SEEDS) --jobs $(JOBS) --logs $(BUILD)/logs/vl \
 	    --run "$(BUILD)/vl/Vtb_top +TEST={test} +SEED={seed}"
 
-$(BUILD)/gate/Vtb_gate: $(shell cat $(GATE_TB_F) 2>/dev/null | grep -v '^[-+]') $(wildcard rtl/*.v rtl/*.vh)
+$(BUILD)/gate/Vtb_gate: $(shell cat $(GATE_TB_F) 2>/dev/null | grep -v '^[-+]') $(wildcard rtl/*.v rtl/*.vh dv/unit/gate/*.svh)
 	@echo "test: building the gate testbench with verilator"
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	    --unroll-count 4 --output-split 3000 --output-split-cfuncs 300 \

@@ -290,7 +290,7 @@ module cpo_seq (
 
     // Detect rollback triggers
     assign state_mismatch = (phase_reg == `CPO_PH_CK_COMPARE) && ckpt_done && !ckpt_match;
-    assign rollback_now   = (cmp_enable_reg && cmp_mismatch) || state_mismatch;
+    assign rollback_now = (cmp_enable_reg && cmp_mismatch) || state_mismatch;
 
     // Let an exit that waits behind a checkpoint use that checkpoint
     assign exit_waiting = request_pending && (request_mode == `CPO_MODE_SPLIT);
@@ -305,7 +305,7 @@ module cpo_seq (
         start_exit = 1'b0;
         if (exit_from_ckpt) begin
             queued_next = 1'b0;
-            start_exit = 1'b1;
+            start_exit  = 1'b1;
         end else if (steady && request_pending) begin
             queued_next = 1'b0;
             if ((phase_reg == `CPO_PH_SPLIT) && (request_mode == `CPO_MODE_LOCK)) begin
