@@ -10,15 +10,21 @@ import sys
 import time
 
 
-def read_list(path):
+def read_list(path, seed_map=None):
+    """Read test names, one a line. A 'seeds=1,2,3' word after a name sets its own seeds."""
     names = []
     if not path:
         return names
     with open(path) as handle:
         for line in handle:
             line = line.split("#", 1)[0].strip()
-            if line:
-                names.append(line.split()[0])
+            if not line:
+                continue
+            words = line.split()
+            names.append(words[0])
+            for word in words[1:]:
+                if word.startswith("seeds=") and seed_map is not None:
+                    seed_map[words[0]] = [int(seed) for seed in word[6:].split(",")]
     return names
 
 
@@ -65,7 +71,8 @@ def main():
     parser.add_argument("--label", default="test")
     args = parser.parse_args()
 
-    tests = read_list(args.tests)
+    test_seeds = {}
+    tests = read_list(args.tests, test_seeds)
     if args.only:
         wanted = args.only.split(",")
         missing = [name for name in wanted if name not in tests]
@@ -80,7 +87,7 @@ def main():
     seeds = [int(seed) for seed in args.seeds.split(",")]
     os.makedirs(args.logs, exist_ok=True)
 
-    jobs = [(test, seed) for test in tests for seed in seeds]
+    jobs = [(test, seed) for test in tests for seed in test_seeds.get(test, seeds)]
     print(f"{args.label}: running {len(jobs)} runs on {args.jobs} workers", flush=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:

@@ -851,8 +851,14 @@ task automatic test_write_error;
   end
 endtask
 
+`include "tb_tests_epoch.svh"
+`include "tb_tests_log.svh"
+`include "tb_tests_review.svh"
+`include "tb_tests_extra.svh"
+
 task automatic run_test;
   integer argument;
+  reg found;
   begin
     // Each test task has one call site, which keeps the compiled testbench small
     argument = 0;
@@ -888,7 +894,14 @@ task automatic run_test;
     else if (test_name == "device_checkpoint" || test_name == "device_replay")
       test_device_checkpoint(argument);
     else if (test_name == "write_error") test_write_error();
-    else fail("unknown test name");
+    else begin
+      found = 1'b0;
+      run_epoch_test(found);
+      if (!found) run_log_test(found);
+      if (!found) run_review_test(found);
+      if (!found) run_extra_test(found);
+      if (!found) fail("unknown test name");
+    end
     final_checks(check_device_pops);
   end
 endtask
