@@ -1177,9 +1177,9 @@ are the cycles in which some core of the pair has ``drain_req`` high with
      - How it is observed
    * - Mismatch flag latency
      - skew + 3 cycles
-     - The checker first drives a differing output in its cycle c, which
-       corresponds to the primary's cycle c - skew. MISMATCH_TIME must not
-       exceed c + 3.
+     - The output is measured from the primary's cycle t in which it drives
+       the output that the checker drives differently in its cycle t + skew.
+       MISMATCH_TIME must not exceed t + skew + 3.
    * - Entry
      - 2N + 64 cycles beyond waits
      - From the cycle after the MODE_REQ write's access phase, taken in
@@ -1386,14 +1386,21 @@ gate and the log lose their contents. Lines accepted but not yet drained are
 lost, which is why the block must be reset together with the cores and the
 fabric. An AXI transaction cut by a reset can't be completed by either side.
 
-During reset every valid and ready output is low, ``drain_req`` and
-``flush_req`` are low, ``core_st_valid`` is low, ``core_irq_o`` is 0, and
-``fault_o`` is 2'b01. No port accepts a transfer while in reset. In cycle 0
-every AXI ready output of the block is high (AWREADY, WREADY and ARREADY of all
-four cores, BREADY and RREADY of both fabric ports), so a transfer offered in
-the first cycle after reset is accepted. An APB transfer whose setup phase is
-in cycle 0 completes in cycle 1 with no wait state. PREADY matters only in an
-access phase, so its value outside one is not specified.
+The reset is synchronous. From the first clock edge at which ``rst_n`` is
+sampled low until reset ends, every valid and ready output is low,
+``drain_req`` and ``flush_req`` are low, ``core_st_valid`` is low,
+``core_irq_o`` is 0, and ``fault_o`` is 2'b01. Before that first edge the
+outputs are unknown. No port accepts a transfer while in reset.
+
+No ready output depends on ``rst_n`` in the same cycle. Each unit opens its
+ports from a flop that reset clears, so every ready output is still low in
+cycle 0 and the ports open in cycle 1. In cycle 1 every AXI ready output of
+the block is high (AWREADY, WREADY and ARREADY of all four cores, BREADY and
+RREADY of both fabric ports), so a transfer offered in cycle 0 is accepted in
+cycle 1. The register file has no
+such delay. An APB transfer whose setup phase is in cycle 0 completes in cycle
+1 with no wait state. PREADY matters only in an access phase, so its value
+outside one is not specified.
 
 Run-time ranges
 ---------------
