@@ -20,7 +20,8 @@ include tools/tools.mk
 include tools/synth.mk
 
 .PHONY: all lint test elab mutants mutants-draw model clean format format-check \
-        lint-verilator lint-slang test-verilator test-icarus test-sim test-gate test-gate-sim
+        lint-verilator lint-slang test-verilator test-icarus test-sim test-gate test-gate-sim \
+        fault-copies
 
 all: lint test elab
 
@@ -62,7 +63,7 @@ lint-slang:
 	@echo "lint: slang passed"
 
 # Self-checking tests
-test: test-sim test-gate-sim test-verilator test-gate test-icarus
+test: test-sim test-gate-sim test-verilator test-gate test-icarus fault-copies
 
 $(BUILD)/vl/Vtb_top: $(shell cat $(RTL_F) $(SVA_F) $(TB_F) 2>/dev/null | grep -v '^[-+]') $(wildcard rtl/*.vh dv/tb/*.svh)
 	@echo "test: building the top-level testbench with verilator"
@@ -109,6 +110,11 @@ test-gate-sim: | $(BUILD)
 	python3 scripts/run_tests.py --label "test (gate unit, team simulator)" --tests $(GATE_TESTS) \
 	    --known $(GATE_KNOWN) --seeds $(SEEDS) --jobs $(JOBS) --logs $(BUILD)/logs/gate-sim \
 	    --run "$(SIM_GATE_RUN) +TEST={test} +SEED={seed}"
+
+# Tests that need a planted fault, each run on a copy of the design
+fault-copies: | $(BUILD)
+	python3 dv/faults/run_fault_copies.py --table dv/faults/faults.tsv --work $(BUILD)/faults \
+	    --jobs $(JOBS) --top-run "$(MUTANT_TOP_RUN)"
 
 # Structural checks of the whole design
 elab: | $(BUILD)

@@ -851,6 +851,32 @@ task automatic test_write_error;
   end
 endtask
 
+// A comparator whose self-test injection is lost must fault. This test runs only on a copy
+// of the design with a planted fault (dv/faults), because the real comparator never misses.
+task automatic test_selftest_miss;
+  reg [31:0] count;
+  begin
+    setup_boot(0);
+    reg_write(pair_reg(0, `CPO_REG_SKEW), 2);
+    reg_write(pair_reg(0, `CPO_REG_IMAGE_WORDS), 64);
+    ref_image_words(0, 64);
+    note("entering lock and waiting for the self-test to report its own miss");
+    request_mode(0, `CPO_MODE_LOCK);
+    wait_fault(200000);
+    reg_expect(pair_reg(0, `CPO_REG_FAULT_CAUSE), {1'b1, 27'd0, `CPO_CAUSE_SELFTEST},
+               32'hFFFF_FFFF);
+    reg_expect(pair_reg(0, `CPO_REG_FAULT_COUNT), 32'd1, 32'hFFFF_FFFF);
+    reg_expect(pair_reg(0, `CPO_REG_FAULT_DETAIL), 32'd6, 32'h0000_001F);
+    reg_read(pair_reg(0, `CPO_REG_CNT_SELFTEST), count);
+    if (count == 32'd0) tb_error("the fault came before any injection was counted");
+    reg_expect(pair_reg(1, `CPO_REG_FAULT_CAUSE), 32'd0, 32'hFFFF_FFFF);
+    reg_expect(`CPO_REG_FAULT_SUMMARY, {28'd0, `CPO_FAULT_FATAL, 2'b01}, 32'h0000_000F);
+    clear_fault(0);
+    run_cycles(2000);
+    expect_no_fault(1);
+  end
+endtask
+
 `include "tb_tests_epoch.svh"
 `include "tb_tests_log.svh"
 `include "tb_tests_review.svh"
@@ -894,6 +920,7 @@ task automatic run_test;
     else if (test_name == "device_checkpoint" || test_name == "device_replay")
       test_device_checkpoint(argument);
     else if (test_name == "write_error") test_write_error();
+    else if (test_name == "selftest_miss") test_selftest_miss();
     else begin
       found = 1'b0;
       run_epoch_test(found);
