@@ -1,0 +1,73 @@
+# Line and branch coverage in Verilator
+
+COV_TOP_DIR := $(BUILD)/cov-vl
+COV_GATE_DIR := $(BUILD)/cov-gate
+COV_DATA := $(BUILD)/cov-data
+COV_MERGED := $(BUILD)/coverage.dat
+COV_REPORT := $(BUILD)/coverage.txt
+COV_EXCLUSIONS := dv/coverage/exclusions
+COV_TARGET := 90
+VERILATOR_COVERAGE ?= verilator_coverage
+COV_FLAGS := --coverage-line --coverage-user
+
+COV_TOP_SOURCES := $(shell cat $(RTL_F) $(SVA_F) $(TB_F) 2>/dev/null | grep -v '^[-+]') \
+    $(wildcard rtl/*.vh dv/tb/*.svh)
+COV_GATE_SOURCES := $(shell cat $(GATE_TB_F) 2>/dev/null | grep -v '^[-+]') \
+    $(wildcard rtl/*.v rtl/*.vh dv/unit/gate/*.svh)
+
+.PHONY: coverage coverage-tools coverage-build coverage-run coverage-report
+
+# A failed test still leaves its data for the report, but fails the target
+coverage: coverage-tools
+	@echo "coverage: started $$(date +%T)"
+	@$(MAKE) --no-print-directory coverage-build
+	@status=0; \
+	$(MAKE) --no-print-directory coverage-run || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
+	echo "coverage: finished $$(date +%T)"; \
+	if [ $$status -ne 0 ]; then echo "coverage: FAIL"; fi; exit $$status
+
+# Fail early where a tool is missing
+coverage-tools:
+	@for tool in $(VERILATOR) $(VERILATOR_COVERAGE) python3; do \
+	    command -v $$tool > /dev/null || { echo "coverage: $$tool is missing, so coverage can't run"; exit 1; }; \
+	done
+
+coverage-build: $(COV_TOP_DIR)/Vtb_top $(COV_GATE_DIR)/Vtb_gate
+
+$(COV_TOP_DIR)/Vtb_top: $(COV_TOP_SOURCES) | $(BUILD)
+	@echo "coverage: building the top-level testbench with coverage"
+	$(VERILATOR) --binary --timing --assert $(COV_FLAGS) -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+	    -Irtl -Idv/tb -f $(RTL_F) -f $(SVA_F) -f $(TB_F) --top-module tb_top \
+	    --Mdir $(COV_TOP_DIR) -o Vtb_top > $(BUILD)/cov-vl.build.log 2>&1 || \
+	    (tail -40 $(BUILD)/cov-vl.build.log; exit 1)
+
+$(COV_GATE_DIR)/Vtb_gate: $(COV_GATE_SOURCES) | $(BUILD)
+	@echo "coverage: building the gate testbench with coverage"
+	$(VERILATOR) --binary --timing --assert $(COV_FLAGS) -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+	    --unroll-count 4 --output-split 3000 --output-split-cfuncs 300 \
+	    -Irtl -f $(GATE_TB_F) --top-module tb_gate --Mdir $(COV_GATE_DIR) -o Vtb_gate \
+	    > $(BUILD)/cov-gate.build.log 2>&1 || (tail -40 $(BUILD)/cov-gate.build.log; exit 1)
+
+# Run every test, one data file a run
+coverage-run: coverage-build
+	rm -rf $(COV_DATA) $(BUILD)/logs/cov-top $(BUILD)/logs/cov-gate
+	mkdir -p $(COV_DATA)
+	@status=0; \
+	python3 scripts/run_tests.py --label "coverage (top)" --tests $(TESTS) --known $(KNOWN) \
+	    --seeds $(SEEDS) --jobs $(JOBS) --logs $(BUILD)/logs/cov-top \
+	    --run "$(COV_TOP_DIR)/Vtb_top +TEST={test} +SEED={seed} \
+	    +verilator+coverage+file+$(COV_DATA)/top.{test}.{seed}.dat" || status=1; \
+	python3 scripts/run_tests.py --label "coverage (gate unit)" --tests $(GATE_TESTS) \
+	    --known $(GATE_KNOWN) --seeds $(SEEDS) --jobs $(JOBS) --logs $(BUILD)/logs/cov-gate \
+	    --run "$(COV_GATE_DIR)/Vtb_gate +TEST={test} +SEED={seed} \
+	    +verilator+coverage+file+$(COV_DATA)/gate.{test}.{seed}.dat" || status=1; \
+	exit $$status
+
+# Merge the passing runs and judge the figure
+coverage-report:
+	python3 dv/coverage/coverage_report.py --data-dir $(COV_DATA) \
+	    --log-dir top=$(BUILD)/logs/cov-top --log-dir gate=$(BUILD)/logs/cov-gate \
+	    --merged $(COV_MERGED) --rtl-list $(RTL_F) --exclusions $(COV_EXCLUSIONS) \
+	    --plan dv/tb/tb_cov.sv --target $(COV_TARGET) --report $(COV_REPORT) \
+	    --merge-tool $(VERILATOR_COVERAGE)
