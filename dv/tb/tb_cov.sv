@@ -117,6 +117,77 @@ module tb_cov (
   cover property (@(posedge clk) rst_n && fault_o == `CPO_FAULT_FATAL);
   cover property (@(posedge clk) rst_n && m_axi_bvalid[0] && m_axi_bresp[1]);
   cover property (@(posedge clk) rst_n && s_axi_awvalid[0] && !s_axi_awready[0]);
+
+  // Corner cases of each pair
+  tb_cov_pair pair0 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phase(tb_top.dut.g_pair[0].u_pair.u_seq.st_phase),
+      .mode_req_valid(tb_top.dut.g_pair[0].u_pair.u_seq.mode_req_valid),
+      .align_fail(tb_top.dut.g_pair[0].u_pair.u_seq.align_fail),
+      .ckpt_done(tb_top.dut.g_pair[0].u_pair.u_seq.ckpt_done),
+      .ckpt_match(tb_top.dut.g_pair[0].u_pair.u_seq.ckpt_match),
+      .ckpt_req(tb_top.dut.g_pair[0].u_pair.u_seq.ckpt_req),
+      .gate_full(tb_top.dut.g_pair[0].u_pair.u_gate.full),
+      .device_read_held(tb_top.dut.g_pair[0].u_pair.u_gate.u_dev.valid_reg),
+      .log_fault(tb_top.dut.g_pair[0].u_pair.u_seq.log_fault),
+      .log_fault_cause(tb_top.dut.g_pair[0].u_pair.u_seq.log_fault_cause),
+      .irq_sync(tb_top.dut.g_pair[0].u_pair.irq_sync)
+  );
+
+  tb_cov_pair pair1 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phase(tb_top.dut.g_pair[1].u_pair.u_seq.st_phase),
+      .mode_req_valid(tb_top.dut.g_pair[1].u_pair.u_seq.mode_req_valid),
+      .align_fail(tb_top.dut.g_pair[1].u_pair.u_seq.align_fail),
+      .ckpt_done(tb_top.dut.g_pair[1].u_pair.u_seq.ckpt_done),
+      .ckpt_match(tb_top.dut.g_pair[1].u_pair.u_seq.ckpt_match),
+      .ckpt_req(tb_top.dut.g_pair[1].u_pair.u_seq.ckpt_req),
+      .gate_full(tb_top.dut.g_pair[1].u_pair.u_gate.full),
+      .device_read_held(tb_top.dut.g_pair[1].u_pair.u_gate.u_dev.valid_reg),
+      .log_fault(tb_top.dut.g_pair[1].u_pair.u_seq.log_fault),
+      .log_fault_cause(tb_top.dut.g_pair[1].u_pair.u_seq.log_fault_cause),
+      .irq_sync(tb_top.dut.g_pair[1].u_pair.irq_sync)
+  );
 `endif
 
 endmodule
+
+`ifndef __ICARUS__
+// Corner cases of one pair; the two instances add their counts
+module tb_cov_pair (
+    input wire clk,
+    input wire rst_n,
+    input wire [`CPO_PH_W-1:0] phase,
+    input wire mode_req_valid,
+    input wire align_fail,
+    input wire ckpt_done,
+    input wire ckpt_match,
+    input wire ckpt_req,
+    input wire gate_full,
+    input wire device_read_held,
+    input wire log_fault,
+    input wire [`CPO_CAUSE_W-1:0] log_fault_cause,
+    input wire [2*`CPO_IRQ_W-1:0] irq_sync
+);
+
+  wire in_rollback = (phase == `CPO_PH_RB_FLUSH) || (phase == `CPO_PH_RB_RESTORE) ||
+      (phase == `CPO_PH_RB_RELEASE);
+
+  c_request_during_rollback :
+  cover property (@(posedge clk) rst_n && mode_req_valid && in_rollback);
+  c_mismatch_in_entry_readback :
+  cover property (@(posedge clk) rst_n && align_fail);
+  c_mismatch_in_checkpoint_readback :
+  cover property (@(posedge clk) rst_n && ckpt_done && !ckpt_match);
+  c_full_with_device_read_checkpoint :
+  cover property (@(posedge clk) rst_n && gate_full && device_read_held && ckpt_req);
+  c_diverging_replay :
+  cover property (@(posedge clk) rst_n && log_fault && log_fault_cause == `CPO_CAUSE_REPLAY_DIVERGE);
+  c_irq_in_release_cycle :
+  cover property (@(posedge clk) rst_n && phase == `CPO_PH_EN_RELEASE &&
+                  (irq_sync & ~$past(irq_sync)) != 0);
+
+endmodule
+`endif
