@@ -1,0 +1,168 @@
+Coverage
+========
+
+Line and branch coverage of the RTL is measured in Verilator, from every test of the
+top-level testbench (``tb_top``) and of the gated write buffer's own testbench (``tb_gate``).
+Both testbenches are built a second time with line and user coverage, each in a build folder of
+its own, and every test on both lists is run once for each of its seeds. The data of the runs
+that pass is merged and counted per RTL file. The requirement is 90% of the RTL's lines and
+90% of its branches, after the exclusions listed below.
+
+Running coverage
+----------------
+
+Run::
+
+    make coverage JOBS=4
+
+The target builds ``build/cov-vl/Vtb_top`` and ``build/cov-gate/Vtb_gate``, runs the tests of
+``dv/tests/tests.txt`` and ``dv/unit/gate/tests.txt`` with their known-issues lists and seeds
+(``SEEDS`` sets the seeds of tests that name none), and writes one data file a run to
+``build/cov-data``. It then merges the passing runs into ``build/coverage.dat`` and prints the
+table that it also writes to ``build/coverage.txt``. To see which lines were missed, annotate
+the merged data::
+
+    verilator_coverage --annotate build/cov-annotate build/coverage.dat
+
+The annotated copies of the sources in ``build/cov-annotate`` mark every point that was never
+reached.
+
+Most of the time goes into compiling the top-level testbench, whose coverage counters make it
+far larger than the plain build. With ``JOBS=2`` on a shared machine the whole target took
+15.5 minutes, of which the top-level build took 12.3, the gate build 2 and the 71 test runs a
+little over one. A build without C++ optimization compiled in 3.6 minutes, but its tests ran
+eight times slower, so the default optimization is kept.
+
+The target fails in these cases:
+
+* The line or the branch figure of the RTL as a whole is below 90%.
+* Verilator or ``verilator_coverage`` is missing, or a build fails.
+* A test that is not on a known-issues list fails or times out.
+* Either testbench gives no data from a passing run, or a data file has a line that can't be
+  read.
+* An exclusion has no reason, matches nothing, or no longer fits the line it names.
+
+How the figures are counted
+---------------------------
+
+Verilator places a point on every block of statements and on every arm of a decision. The
+report folds the instances of a module together, so a point counts as hit when any instance
+reached it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Figure
+     - Counted
+   * - Lines
+     - Source lines of the statement blocks. A line is hit when every block that holds it ran.
+   * - Branches
+     - Arms of ``if``, ``else if`` and ``else`` (including the implied ``else`` of an ``if``
+       without one), every ``case`` item, and both arms of every ``?:``, in procedural code and
+       in continuous assignments.
+
+Note that a continuous assignment without ``?:`` has no point, so ``cpo_pair`` and
+``cpo_top``, which hold only instances and wiring, show no points. Only code that the two
+testbenches elaborate is counted. The ASAP7 macro branch of the RAM wrappers (``CPO_ASAP7``)
+is never built by either testbench and is not measured.
+
+Data of a run that fails, including a known issue, is left out, because its checks did not
+hold. The report names each dropped run.
+
+Exclusions
+----------
+
+``dv/coverage/exclusions`` lists code that can't be reached. Each line gives the file, the
+place and the reason. A place is a line or range (``588-589``), which may end in
+``@PATTERN`` that its first line must still match, or ``re:PATTERN`` for every line of the
+file that matches. The anchored form is preferred, so an edit that moves the code makes the
+target fail instead of excluding the wrong lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Code
+     - Reason
+   * - ``cpo_align``, ``cpo_log`` and ``cpo_seq``, the ``default`` arm of the state case
+     - The state register is reset to a listed state and only ever assigned listed states, so
+       the arm runs only after an upset.
+   * - ``cpo_regs``, the saturation of the fault counter
+     - The counter saturates after 2\ :sup:`32` - 1 faults, which no test can reach.
+
+Cover points
+------------
+
+The test plan's cover points are in ``dv/tb/tb_cov.sv``, bound into the top-level testbench.
+They count events at the ports and the corner cases that the requirements name for each pair:
+a mode request during rollback, a mismatch in the entry readback and in the checkpoint
+readback, a full buffer while a held device read waits for a checkpoint, a diverging replay,
+and an interrupt rising in the release cycle. Verilator's ``get_coverage()`` returns 0, so the
+report reads each point's count from the merged data and lists it as hit or missed, followed by
+the cover points of the bound checkers in ``dv/sva``. A missed cover point is reported but
+does not fail the target.
+
+Results
+-------
+
+The figures below were measured with ``make coverage JOBS=2`` on the present tests, one seed per
+test except where the test list names more. All 25 top-level runs and 45 of the 46 gate runs
+passed and gave data. The known issue ``free_after_b_8`` failed as listed and was left out.
+Each unit includes the modules that only it instantiates (``cpo_rep`` holds the delay lines,
+the checker's responder and the retire signatures), and the shared row holds the AXI
+multiplexer, register slice, FIFO, RAM wrappers, synchronizer and priority picker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Unit
+     - Lines hit
+     - Branches hit
+   * - ``cpo_seq``
+     - 157 of 167 (94.0%)
+     - 94 of 99 (94.9%)
+   * - ``cpo_align``
+     - 48 of 59 (81.4%)
+     - 47 of 53 (88.7%)
+   * - ``cpo_rep``
+     - 129 of 129 (100%)
+     - 169 of 169 (100%)
+   * - ``cpo_cmp``
+     - 48 of 48 (100%)
+     - 45 of 45 (100%)
+   * - ``cpo_gate``
+     - 174 of 178 (97.8%)
+     - 254 of 257 (98.8%)
+   * - ``cpo_ckpt``
+     - 89 of 89 (100%)
+     - 74 of 76 (97.4%)
+   * - ``cpo_log``
+     - 57 of 63 (90.5%)
+     - 68 of 79 (86.1%)
+   * - ``cpo_regs``
+     - 163 of 163 (100%)
+     - 104 of 108 (96.3%)
+   * - Shared
+     - 28 of 28 (100%)
+     - 60 of 60 (100%)
+   * - Total
+     - 893 of 924 (96.6%)
+     - 915 of 946 (96.7%)
+
+Seven lines were excluded. Ten of the fourteen cover points of the test plan were hit. These
+were missed: a mode request during rollback, a mismatch in the entry readback, a full buffer
+while a held device read waits for a checkpoint, and a diverging replay. The misses that are
+left are mostly in the same paths: the entry readback's recopy and failure in ``cpo_align``,
+the log's replay answers and divergence in ``cpo_log``, the faults that the log and the
+comparator's self-test raise in ``cpo_seq``, and wrapping bursts in the gate's forwarding.
+
+What was not run
+----------------
+
+* Toggle and expression coverage were not measured.
+* Icarus and the team simulator count no line or branch coverage, so their runs are not part
+  of the figure.
+* Only ``SEEDS=1`` (and the seeds the test lists name) was run.
+* The ASAP7 macro build (``CPO_ASAP7``) was not measured.
