@@ -38,8 +38,8 @@ The target fails in these cases:
 * The line or the branch figure of the RTL as a whole is below 90%.
 * Verilator or ``verilator_coverage`` is missing, or a build fails.
 * A test that is not on a known-issues list fails or times out.
-* Either testbench gives no data from a passing run, or a data file has a line that can't be
-  read.
+* Either testbench gives no data from a passing run, a passing run leaves no data file, or a
+  data file has a line that can't be read.
 * An exclusion has no reason, matches nothing, or no longer fits the line it names.
 
 How the figures are counted

@@ -36,14 +36,14 @@ coverage-tools:
 coverage-build: $(COV_TOP_DIR)/Vtb_top $(COV_GATE_DIR)/Vtb_gate
 
 $(COV_TOP_DIR)/Vtb_top: $(COV_TOP_SOURCES) | $(BUILD)
-	@echo "coverage: building the top-level testbench with coverage"
+	@echo "coverage: building the top-level testbench with coverage, the longest step (log in $(BUILD)/cov-vl.build.log)"
 	$(VERILATOR) --binary --timing --assert $(COV_FLAGS) -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	    -Irtl -Idv/tb -f $(RTL_F) -f $(SVA_F) -f $(TB_F) --top-module tb_top \
 	    --Mdir $(COV_TOP_DIR) -o Vtb_top > $(BUILD)/cov-vl.build.log 2>&1 || \
 	    (tail -40 $(BUILD)/cov-vl.build.log; exit 1)
 
 $(COV_GATE_DIR)/Vtb_gate: $(COV_GATE_SOURCES) | $(BUILD)
-	@echo "coverage: building the gate testbench with coverage"
+	@echo "coverage: building the gate testbench with coverage (log in $(BUILD)/cov-gate.build.log)"
 	$(VERILATOR) --binary --timing --assert $(COV_FLAGS) -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	    --unroll-count 4 --output-split 3000 --output-split-cfuncs 300 \
 	    -Irtl -f $(GATE_TB_F) --top-module tb_gate --Mdir $(COV_GATE_DIR) -o Vtb_gate \

@@ -125,6 +125,16 @@ def select_runs(data_dir, log_dirs):
             with open(log, errors="replace") as handle:
                 passed = re.search(rf"^PASS {re.escape(test)}\s*$", handle.read(), re.M)
         (chosen if passed else dropped).append(data)
+
+    # Refuse a passing run that left no data
+    for label, log_dir in log_dirs.items():
+        for log in sorted(glob.glob(os.path.join(log_dir, "*.log"))):
+            test_seed = os.path.basename(log)[:-4]
+            data = os.path.join(data_dir, f"{label}.{test_seed}.dat")
+            with open(log, errors="replace") as handle:
+                passed = re.search(r"^PASS \S+\s*$", handle.read(), re.M)
+            if passed and data not in chosen:
+                raise CoverageError(f"{log} passed but left no coverage data")
     return chosen, dropped
 
 
