@@ -175,6 +175,8 @@ def main():
     parser.add_argument("--extra-rtl", action="append", default=[])
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--plan", required=True, help="the file that holds the plan's cover points")
+    parser.add_argument("--known-misses", default="",
+                        help="test plan cover points allowed to miss, one a line with its reason")
     parser.add_argument("--target", type=float, required=True)
     parser.add_argument("--report", required=True)
     parser.add_argument("--groups", type=int, default=10)
@@ -335,6 +337,21 @@ def report(args):
     failures = []
     if not plan_points:
         failures.append(f"no cover points of {args.plan} in the data")
+    known_misses = {}
+    if args.known_misses:
+        with open(args.known_misses) as handle:
+            for text in handle:
+                text = text.split("#", 1)[0].strip()
+                if text:
+                    label, _, reason = text.partition(" ")
+                    if not reason.strip():
+                        failures.append(f"known miss {label} gives no reason")
+                    known_misses[label] = reason.strip()
+    for name, line, count, label in plan_points:
+        if count == 0 and label not in known_misses:
+            failures.append(f"test plan cover point {label} was never hit")
+        elif count and label in known_misses:
+            say(f"note: {label} is listed as a known miss but was hit; take it off the list")
     if line_share < args.target:
         failures.append(f"lines at {line_share:.1f}%, below {args.target:.0f}%")
     if branch_share < args.target:
