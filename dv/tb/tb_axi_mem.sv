@@ -69,6 +69,8 @@ module tb_axi_mem (
   integer b_error_at;
   integer b_error_id;
   reg [63:0] rng;
+  integer dev_latency;
+  reg write_stall;
 
   // Observations
   integer error_count;
@@ -291,6 +293,8 @@ module tb_axi_mem (
     b_errors_sent = 0;
     b_error_at = -1;
     b_error_id = 0;
+    dev_latency = 0;
+    write_stall = 1'b0;
     b_next_seq = 0;
     rd_next_seq = 0;
     configure(64'd1, 10'd800, 2, 20, 1'b1, 10'd100);
@@ -408,7 +412,7 @@ module tb_axi_mem (
         rd_len[slot] = s_axi_arlen;
         rd_size[slot] = s_axi_arsize;
         rd_dev[slot] = is_device(s_axi_araddr);
-        rd_time[slot] = cycle + latency();
+        rd_time[slot] = cycle + latency() + (is_device(s_axi_araddr) ? dev_latency : 0);
         rd_next_seq = rd_next_seq + 1;
         rd_count = rd_count + 1;
         if (!is_device(s_axi_araddr) && !is_memory(s_axi_araddr))
@@ -468,9 +472,9 @@ module tb_axi_mem (
       end
 
       // Backpressure
-      s_axi_awready <= chance(ready_permille);
+      s_axi_awready <= chance(ready_permille) && !write_stall;
       s_axi_arready <= chance(ready_permille);
-      s_axi_wready <= chance(ready_permille) && (wa_head != wa_tail || aw_fire);
+      s_axi_wready <= chance(ready_permille) && (wa_head != wa_tail || aw_fire) && !write_stall;
     end
   end
 

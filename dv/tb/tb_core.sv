@@ -116,6 +116,7 @@ module tb_core (
   reg [63:0] halt_at;
   reg hang_drain;
   reg hang_flush;
+  reg hang_state;
   reg early_offer;
 
   // Divergence injection
@@ -1148,6 +1149,7 @@ module tb_core (
     inj_bit = 6'd0;
     hang_drain = 1'b0;
     hang_flush = 1'b0;
+    hang_state = 1'b0;
     early_offer = 1'b0;
     early_cycle = 64'hFFFF_FFFF_FFFF_FFFF;
     early_ar_cycle = 64'hFFFF_FFFF_FFFF_FFFF;
@@ -1385,7 +1387,7 @@ module tb_core (
       // Handshake outputs
       drain_ack <= drain_done;
       flush_ack <= flush_done;
-      st_rvalid <= st_pipe_valid[st_latency-1];
+      st_rvalid <= st_pipe_valid[st_latency-1] && !hang_state;
       st_rdata <= st_pipe_data[st_latency-1];
     end
   end

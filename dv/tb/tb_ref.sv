@@ -103,6 +103,7 @@ module tb_ref (
   integer pending_dld;
   integer epoch_read_errors;
   integer committed_dld;
+  integer discarded_dld;
   integer tentative_dld;
   integer device_values_seen;
   integer device_reads_across;
@@ -507,6 +508,7 @@ module tb_ref (
       if (ln_head > ln_tail) ln_head = ln_tail;
       for (slot = 0; slot < AQ; slot = slot + 1) if (rq_valid[slot]) rq_skip[slot] = 1'b1;
       tentative = 1'b0;
+      discarded_dld = discarded_dld + pending_dld;
       pending_dld = 0;
       epoch_read_errors = 0;
       last_device_value[0] = committed_device_value;
@@ -728,6 +730,7 @@ module tb_ref (
     discards = 0;
     reads_checked = 0;
     committed_dld = 0;
+    discarded_dld = 0;
     device_values_seen = 0;
     device_reads_across = 0;
     primary_releases = 0;
