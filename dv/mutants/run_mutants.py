@@ -54,14 +54,14 @@ def follow_line(row, lines):
     commit = drawn_commit(row)
     diff = git_lines("diff", "-U0", "--histogram", commit, "--", source) if commit else None
     if diff is None:
-        # Without history, take the nearest copy only when it is unique
+        # Without history, a moved line is followed only to the one copy in its file
         places = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
-        places.sort(key=lambda place: abs(place - number))
-        if not places or (len(places) > 1 and
-                          abs(places[0] - number) == abs(places[1] - number)):
-            return None, "the drawn line is no longer in the source"
-        note = "" if places[0] == number else f"no history, line {number} taken as its nearest copy {places[0]}; "
-        return places[0], note
+        if number in places:
+            return number, ""
+        if len(places) == 1:
+            return places[0], f"no history, line {number} taken as its one copy {places[0]}; "
+        return None, (f"line {number} has moved and {len(places)} copies are left, but the clone "
+                      "has no history to follow it")
 
     # Map the drawn line through the hunks between the drawing commit and the working copy
     shift = 0
