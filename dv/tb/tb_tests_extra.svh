@@ -18,7 +18,8 @@ task automatic test_clear_pending_flush;
     core_hang(1, 1'b1, 1'b1);
     wait_fault(20000);
     in_lock[0] = 1'b0;
-    reg_expect(pair_reg(0, `CPO_REG_FAULT_CAUSE), {1'b1, 27'd0, `CPO_CAUSE_TMO_FLUSH}, 32'hFFFF_FFFF);
+    reg_expect(pair_reg(0, `CPO_REG_FAULT_CAUSE), {1'b1, 27'd0, `CPO_CAUSE_TMO_FLUSH},
+               32'hFFFF_FFFF);
     reg_expect(pair_reg(0, `CPO_REG_FAULT_DETAIL), {27'd0, `CPO_PH_RB_FLUSH}, 32'h0000_001F);
     reg_expect(pair_reg(0, `CPO_REG_CNT_ROLLBACK), 32'd1, 32'hFFFF_FFFF);
     if (!core_flush_req[1] || core_flush_ack[1])
@@ -38,7 +39,8 @@ task automatic test_clear_pending_flush;
       while (!cleared) begin
         held = core_flush_req[1] && !core_flush_ack[1];
         @(posedge clk);
-        if (held && !core_flush_req[1]) tb_error("the checker's flush request fell before its acknowledge");
+        if (held && !core_flush_req[1])
+          tb_error("the checker's flush request fell before its acknowledge");
       end
       begin
         wait_mode(0, `CPO_MODE_SPLIT, 100000);
@@ -72,7 +74,8 @@ task automatic test_selftest_stuck_lane;
     wait_fault(20000);
     release dut.g_pair[0].u_pair.u_cmp.aw_part_reg;
     in_lock[0] = 1'b0;
-    reg_expect(pair_reg(0, `CPO_REG_FAULT_CAUSE), {1'b1, 27'd0, `CPO_CAUSE_SELFTEST}, 32'hFFFF_FFFF);
+    reg_expect(pair_reg(0, `CPO_REG_FAULT_CAUSE), {1'b1, 27'd0, `CPO_CAUSE_SELFTEST},
+               32'hFFFF_FFFF);
     reg_expect(pair_reg(0, `CPO_REG_FAULT_COUNT), 32'd1, 32'hFFFF_FFFF);
     reg_expect(pair_reg(0, `CPO_REG_STATUS), {30'd0, `CPO_MODE_FAULT}, 32'h0000_0003);
     reg_expect(pair_reg(0, `CPO_REG_CNT_ROLLBACK), 32'd0, 32'hFFFF_FFFF);
