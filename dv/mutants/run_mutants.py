@@ -160,8 +160,8 @@ def prove_row(ident, name, rtl_copy, folder, timeout, moved):
         return ident, "NO-TEST", moved + f"no equivalence job {template}"
     with open(template) as handle:
         text = handle.read()
-    text = (text.replace("@GOLD@", os.path.abspath("rtl")).replace("@GATE@", os.path.abspath(rtl_copy))
-            .replace("@HERE@", here))
+    text = text.replace("@GOLD@", os.path.abspath("rtl"))
+    text = text.replace("@GATE@", os.path.abspath(rtl_copy)).replace("@HERE@", here)
     job = os.path.join(folder, name + ".eqy")
     with open(job, "w") as handle:
         handle.write(text)

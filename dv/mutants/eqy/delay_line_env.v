@@ -7,8 +7,8 @@ module eqy_delay_line_env (
     input wire rst_n,
     input wire record_next,
     input wire [`CPO_SKEW_W-1:0] skew,
-    input wire [3:0] in_data,
-    output wire [3:0] out_data
+    input wire in_data,
+    output wire out_data
 );
 
     reg record_reg;
@@ -23,7 +23,7 @@ module eqy_delay_line_env (
     end
 
     cpo_delay_line #(
-        .WIDTH(4)
+        .WIDTH(1)
     ) u_line (
         .clk(clk),
         .rst_n(rst_n),
