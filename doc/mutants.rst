@@ -1,0 +1,140 @@
+Planted faults
+==============
+
+The planted-fault table ``dv/mutants/mutants.tsv`` holds thirty one-line faults in
+the RTL. They are deliberate test bugs, used to measure whether the tests notice a
+wrong line, and each one is only ever applied to a copy of ``rtl/``. The lines were
+drawn once with ``shuf`` across the units by ``dv/mutants/draw_mutants.py``, fifteen
+from control logic and fifteen from data paths, and each line got the first
+operator of a fixed list that applies to it. A row gives the file, the drawn line,
+the old and new text, and either the test that must fail on the copy or the
+equivalence job that proves the copy equal to the unchanged design. Rows are never
+edited apart from their test and waiver columns. A later draw only adds rows.
+
+Running the table
+-----------------
+
+``make mutants`` runs the rows of the units listed in ``dv/mutants/enabled.txt``,
+which is the part that runs in CI. A unit is listed once every row of it is
+killed, proved equal or waived. To run every row, call the runner directly::
+
+    python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv \
+        --enabled dv/mutants/enabled.txt --all --work build/mutants-all --jobs 2 \
+        --top-run "..." --gate-run "..."
+
+with the two run commands that the Makefile passes (``MUTANT_TOP_RUN`` and
+``MUTANT_GATE_RUN``). ``--only 10,12`` limits the run to a few rows.
+
+The runner first runs every named test on the unchanged design, and a row whose
+test fails there counts as a failure. It then copies ``rtl/``, replaces the drawn
+line with the new text, and runs the test in the simulator or the eqy job. The
+results are:
+
+======================  ========================================================
+Result                  Meaning
+======================  ========================================================
+``KILLED``              The test failed: a check, a bound assertion or the
+                        testbench's cycle watchdog fired
+``PROVED``              The eqy job proved every partition of the copy equal
+``SURVIVED``            The test still passes. With a waiver the row passes.
+``BUILD-ERROR``         The test never started. This is no kill.
+``TIMEOUT``             The wall-clock limit was reached. This is no kill.
+``NOT-PROVED``          The proof failed, was undecided or ran out of time
+``LINE-GONE``           The drawn line can no longer be found
+``BASELINE-FAILS``      The named test fails on the unchanged design
+======================  ========================================================
+
+Only ``KILLED``, ``PROVED`` and a waived ``SURVIVED`` pass. Each simulation gets a
+compile cache of its own, which is deleted once the test has run.
+
+Edits above a drawn line move it. The runner finds the commit in which the row
+entered the table, maps the line through ``git diff`` from that commit to the
+working copy, and reports each moved line as "line N followed to M". A line that
+was itself rewritten is followed only to its one new copy. In a clone without
+history, a moved line is taken only when exactly one copy is left in its file, and
+otherwise the row fails. Following the nearest copy instead picked the wrong
+statement for rows 1, 12 and 30, so the results of those rows before this change
+don't hold.
+
+Equivalence proofs
+------------------
+
+Rows 20 and 29 change the reset value of a register that is reloaded in the first
+cycle after reset, before any cycle reads it. Each unit is proved equal to its copy
+in a small wrapper (``dv/mutants/eqy/``) that drives the one input the proof
+depends on from a register that resets low, as the sequencer does:
+
+* Row 20, ``delay_line_reset.eqy``: the record request of ``cpo_delay_line`` comes
+  from ``rep_record_reg`` in the sequencer. The skew selects are reloaded while the
+  line is not recording, and the fill count masks the output in that cycle.
+* Row 29, ``rep_freeze_reset.eqy``: ``irq_freeze`` of ``cpo_rep`` comes from
+  ``irq_freeze_reg`` in the sequencer. ``frozen_irq_reg`` is reloaded while the
+  freeze is off. The units inside ``cpo_rep`` are the same in both copies, so they
+  are cut out, with their inputs compared and their outputs shared. Only the outputs
+  in the fan-out of ``frozen_irq_reg`` are compared, because the others are driven
+  by the same logic in both copies.
+
+Both jobs use the ``abc pdr`` engine, which gives an unbounded proof. To check that
+the proofs depend on the wrapper, each job was also run by hand with the wrapper's
+register reset high, and both then failed.
+
+Waiver
+------
+
+Row 13 changes the credit check of ``cpo_align`` from ``<`` to ``<=`` against the
+limit of 8. Both cores hold ``st_ready`` high while drained and answer every state
+read within 4 cycles, so reads in flight plus buffered words never exceed 6, and
+the two checks never differ in the block. The unit alone would differ, so no
+equivalence proof was made, and the row is waived. This is the one waiver in the
+table.
+
+Results
+-------
+
+Every row was run once with ``--all`` and two jobs on this design. Rows 5, 18, 22
+and 28 belong to the gate and still survive. Every other row is killed, proved
+equal or waived.
+
+==  =====================  =======  ============  ===================================
+ID  Unit                   Class    Result        Test or proof
+==  =====================  =======  ============  ===================================
+1   ``cpo_seq``            control  killed        ``rollback_recover``
+2   ``cpo_gate_drain``     control  killed        ``cross_id_order_8`` (gate unit)
+3   ``cpo_seq``            control  killed        ``lock_entry_exit``
+4   ``cpo_ckpt``           control  killed        ``rollback_recover``
+5   ``cpo_gate_fwd``       control  survived      ``forward_versions_8`` (gate unit)
+6   ``cpo_seq``            control  killed        ``drain_timeout``
+7   ``cpo_regs``           control  killed        ``reset_regs``
+8   ``cpo_align``          control  killed        ``lock_entry_exit``
+9   ``cpo_seq``            control  killed        ``lock_entry_exit``
+10  ``cpo_ckpt``           control  killed        ``rollback_restore_words``
+11  ``cpo_gate_drain``     control  killed        ``cross_id_order_8`` (gate unit)
+12  ``cpo_seq``            control  killed        ``clear_pending_flush``
+13  ``cpo_align``          control  waived        ``entry_exit_time_64``
+14  ``cpo_seq``            control  killed        ``selftest_stuck_lane``
+15  ``cpo_align``          control  killed        ``lock_entry_exit``
+16  ``cpo_regs``           data     killed        ``reset_regs``
+17  ``cpo_chk_responder``  data     killed        ``rollback_recover``
+18  ``cpo_gate_fwd``       data     survived      ``forward_versions_8`` (gate unit)
+19  ``cpo_gate``           data     killed        ``refusals_8`` (gate unit)
+20  ``cpo_delay_line``     data     proved equal  ``delay_line_reset.eqy``
+21  ``cpo_ckpt``           data     killed        ``rollback_recover``
+22  ``cpo_gate_fwd``       data     survived      ``forward_versions_8`` (gate unit)
+23  ``cpo_delay_line``     data     killed        ``lock_skew2``
+24  ``cpo_cmp``            data     killed        ``mismatch_lanes``
+25  ``cpo_chk_responder``  data     killed        ``rollback_recover``
+26  ``cpo_cmp``            data     killed        ``mismatch_lanes``
+27  ``cpo_gate_read``      data     killed        ``device_read_order_8`` (gate unit)
+28  ``cpo_gate``           data     survived      ``passthrough_8`` (gate unit)
+29  ``cpo_rep``            data     proved equal  ``rep_freeze_reset.eqy``
+30  ``cpo_gate``           data     killed        ``reset_traffic_8`` (gate unit)
+==  =====================  =======  ============  ===================================
+
+Rows 1, 10, 12 and 14 name tests that were added or chosen for them. Row 1 moved to
+the rollback flush, which ``lock_entry_exit`` never reaches. ``rollback_restore_words``
+checks that every rollback writes image words 0 to N-1 into both cores and counts
+exactly one rollback per divergence. ``clear_pending_flush`` clears a fault while
+the checker is still undrained with its flush unacknowledged, and checks that the
+flush request stays up until the acknowledge. ``selftest_stuck_lane`` holds the
+AW lane's stage-1 flags of the comparator at zero from the testbench and expects the
+self-test fault.
