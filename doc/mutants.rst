@@ -66,7 +66,9 @@ depends on from a register that resets low, as the sequencer does:
 
 * Row 20, ``delay_line_reset.eqy``: the record request of ``cpo_delay_line`` comes
   from ``rep_record_reg`` in the sequencer. The skew selects are reloaded while the
-  line is not recording, and the fill count masks the output in that cycle.
+  line is not recording, and the fill count masks the output in that cycle. The
+  line is built one data bit wide, because the skew selects don't depend on the
+  data.
 * Row 29, ``rep_freeze_reset.eqy``: ``irq_freeze`` of ``cpo_rep`` comes from
   ``irq_freeze_reg`` in the sequencer. ``frozen_irq_reg`` is reloaded while the
   freeze is off. The units inside ``cpo_rep`` are the same in both copies, so they
@@ -74,7 +76,7 @@ depends on from a register that resets low, as the sequencer does:
   in the fan-out of ``frozen_irq_reg`` are compared, because the others are driven
   by the same logic in both copies.
 
-Both jobs use the ``abc pdr`` engine, which gives an unbounded proof. To check that
+Both jobs finish with the ``abc pdr`` engine, which gives an unbounded proof. To check that
 the proofs depend on the wrapper, each job was also run by hand with the wrapper's
 register reset high, and both then failed.
 
@@ -93,7 +95,9 @@ Results
 
 Every row was run once with ``--all`` and two jobs on this design. Rows 5, 18, 22
 and 28 belong to the gate and still survive. Every other row is killed, proved
-equal or waived.
+equal or waived. ``make mutants JOBS=2`` ran its 24 rows and 13 baseline tests in
+6 min 12 s on a shared 8-core machine, with 11 min 45 s of CPU time, which is
+about 3 minutes on four jobs. It was not run on four jobs.
 
 ==  =====================  =======  ============  ===================================
 ID  Unit                   Class    Result        Test or proof
