@@ -95,7 +95,7 @@ Results
 
 Every row was run once with ``--all`` and two jobs on this design. Rows 5, 18, 22
 and 28 belong to the gate and still survive. Every other row is killed, proved
-equal or waived. ``make mutants JOBS=2`` ran its 24 rows and 13 baseline tests in
+equal or waived. ``make mutants JOBS=2`` ran its 24 rows and 12 baseline tests in
 6 min 12 s on a shared 8-core machine, with 11 min 45 s of CPU time, which is
 about 3 minutes on four jobs. It was not run on four jobs.
 
