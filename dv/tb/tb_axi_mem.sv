@@ -66,6 +66,7 @@ module tb_axi_mem (
   integer latency_max;
   reg reorder;
   reg [9:0] gap_permille;
+  reg w_always;
   integer b_error_at;
   integer b_error_id;
   reg [63:0] rng;
@@ -293,6 +294,7 @@ module tb_axi_mem (
     b_error_id = 0;
     b_next_seq = 0;
     rd_next_seq = 0;
+    w_always = 1'b0;
     configure(64'd1, 10'd800, 2, 20, 1'b1, 10'd100);
     fill(64'd0, 1'b0);
     clear_traffic();
@@ -470,7 +472,7 @@ module tb_axi_mem (
       // Backpressure
       s_axi_awready <= chance(ready_permille);
       s_axi_arready <= chance(ready_permille);
-      s_axi_wready <= chance(ready_permille) && (wa_head != wa_tail || aw_fire);
+      s_axi_wready <= chance(ready_permille) && (w_always || wa_head != wa_tail || aw_fire);
     end
   end
 

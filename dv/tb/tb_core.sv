@@ -97,6 +97,7 @@ module tb_core (
   localparam DRAIN_CYCLES = 8;
   localparam FLUSH_CYCLES = 64;
   localparam IMAGE = 512;
+  localparam SCRIPT_DEPTH = 1024;
 
   // Architectural state
   reg [63:0] image[0:IMAGE-1];
@@ -128,6 +129,19 @@ module tb_core (
   reg [63:0] inj_cycle;
   integer inj_count;
   reg disturbed;
+  reg [1:0] inj_select;
+  reg flush_pulse;
+
+  // Directed instructions by retired-instruction count, off while script_length is 0
+  reg [3:0] script_kind[0:SCRIPT_DEPTH-1];
+  reg [39:0] script_addr[0:SCRIPT_DEPTH-1];
+  reg [6:0] script_id[0:SCRIPT_DEPTH-1];
+  reg [63:0] script_base;
+  integer script_length;
+  reg script_repeat;
+  reg [6:0] rob_id[0:ROB_DEPTH-1];
+  reg [6:0] sb_id[0:SB_DEPTH-1];
+  reg [6:0] next_write_id;
 
   // Observations
   integer error_count;
@@ -357,6 +371,7 @@ module tb_core (
       inj_word = word;
       inj_bit = bit_index;
       inj_sticky = sticky;
+      inj_select = `TB_SEL_ANY;
       inj_armed = 1'b1;
       inj_cycle = 64'd0;
       inj_count = 0;
@@ -365,8 +380,7 @@ module tb_core (
 
   task automatic inj_fired(input [63:0] when);
     begin
-      if (inj_kind != `TB_INJ_STATE && inj_kind != `TB_INJ_RETIRE && inj_kind != `TB_INJ_ST_RDATA)
-        disturbed = 1'b1;
+      if (inj_kind >= `TB_INJ_AW && inj_kind <= `TB_INJ_DRAIN_ACK) disturbed = 1'b1;
       if (inj_count == 0) inj_cycle = when;
       inj_count = inj_count + 1;
       if (!inj_sticky) inj_armed = 1'b0;
@@ -376,6 +390,41 @@ module tb_core (
   function automatic inj_now(input [4:0] kind);
     inj_now = inj_armed && inj_kind == kind && cycle + 64'd1 >= inj_at;
   endfunction
+
+  // Whether an access with these attributes is one the injection may hit
+  function automatic inj_fits(input [3:0] cache);
+    inj_fits = inj_select == `TB_SEL_ANY ||
+        (inj_select == `TB_SEL_DEVICE && !cache[`CPO_CACHE_MODIFIABLE]) ||
+        (inj_select == `TB_SEL_NORMAL && cache[`CPO_CACHE_MODIFIABLE]);
+  endfunction
+
+  // Script entry of an instruction count, or -1
+  function automatic integer script_index(input [63:0] count);
+    begin
+      script_index = -1;
+      if (script_length != 0 && count >= script_base) begin
+        if (script_repeat) script_index = (count - script_base) % script_length;
+        else if (count - script_base < script_length) script_index = count - script_base;
+      end
+    end
+  endfunction
+
+  task automatic script_entry(input integer index, input [3:0] kind, input [39:0] addr,
+                              input [6:0] id);
+    begin
+      script_kind[index] = kind;
+      script_addr[index] = addr;
+      script_id[index] = id;
+    end
+  endtask
+
+  task automatic script_start(input [63:0] base, input integer length, input repeat_script);
+    begin
+      script_base = base;
+      script_repeat = repeat_script;
+      script_length = length;
+    end
+  endtask
 
   // Nothing in flight and nothing to retire
   function automatic quiet;
@@ -430,7 +479,7 @@ module tb_core (
     reg placed;
     begin
       slot = wq_alloc % WQ_DEPTH;
-      wq_id[slot] = dev ? `TB_DEV_WID : write_id(addr);
+      wq_id[slot] = next_write_id[6] ? next_write_id[5:0] : dev ? `TB_DEV_WID : write_id(addr);
       wq_addr[slot] = addr;
       wq_len[slot] = len;
       wq_size[slot] = size;
@@ -520,6 +569,7 @@ module tb_core (
     reg [13:0] offset;
     reg [1:0] region;
     integer csr_span;
+    integer entry;
     begin
       slot = (rob_head + rob_count) % ROB_DEPTH;
       hash = mix64(spec_pc ^ {spec_seed[31:0], spec_seed[63:32]});
@@ -551,6 +601,10 @@ module tb_core (
         kind = `TB_K_CSR;
       else kind = `TB_K_ALU;
 
+      // Take the kind of a scripted instruction
+      entry = script_index(spec_count);
+      if (entry >= 0) kind = script_kind[entry];
+
       // Compute the address or result
       offset = hash[20] ? {2'b00, source[11:0] ^ hash[43:32]} : source[13:0] ^ hash[45:32];
       case (kind)
@@ -577,6 +631,14 @@ module tb_core (
           spec_reg[rd] = value;
         end
       endcase
+
+      // Take the address of a scripted access
+      rob_id[slot] = 7'd0;
+      if (entry >= 0 && kind != `TB_K_ALU && kind != `TB_K_CSR && kind != `TB_K_BR) begin
+        addr = script_addr[entry];
+        size = (kind == `TB_K_LDL || kind == `TB_K_STL) ? 3'd4 : 3'd3;
+        rob_id[slot] = script_id[entry];
+      end
 
       // Fill the entry
       rob_kind[slot] = kind;
@@ -641,6 +703,7 @@ module tb_core (
           sb_addr[sb_slot] = rob_addr[slot];
           sb_size[sb_slot] = rob_size[slot];
           sb_data[sb_slot] = store_data;
+          sb_id[sb_slot] = rob_id[slot];
           sb_count = sb_count + 1;
           if (kind == `TB_K_DST) sb_device_stores = sb_device_stores + 1;
           put_slot(rob_pc[slot], rob_insn[slot], 5'd0, 1'b0, store_data);
@@ -708,7 +771,9 @@ module tb_core (
             if (write_through()) begin
               hold_for_reads(line_of(addr));
               if (can_write(line_of(addr), 1'b0)) begin
+                next_write_id = sb_id[sb_head];
                 new_write(addr, 8'd0, size, 1'b0);
+                next_write_id = 7'd0;
                 slot = last_write_slot();
                 wq_data[slot*4] = {data, data};
                 wq_strb[slot*4] = lane_mask(addr, size);
@@ -754,7 +819,9 @@ module tb_core (
               for (entry = 0; entry < DIRTY_LINES; entry = entry + 1)
                 if (dirty_valid[entry] && dirty_line[entry] == line_of(addr))
                   dirty_valid[entry] = 1'b0;
+              next_write_id = sb_id[sb_head];
               new_write(addr, 8'd3, 3'd4, 1'b0);
+              next_write_id = 7'd0;
               slot = last_write_slot();
               for (beat = 0; beat < 4; beat = beat + 1) begin
                 wq_data[slot*4+beat] = {mix64(data ^ (2 * beat + 1)), mix64(data ^ (2 * beat))};
@@ -766,7 +833,9 @@ module tb_core (
           end
           default: begin
             if (can_write(line_of(addr), 1'b1) && !device_busy()) begin
+              next_write_id = sb_id[sb_head];
               new_write(addr, 8'd0, size, 1'b1);
+              next_write_id = 7'd0;
               slot = last_write_slot();
               wq_data[slot*4] = {data, data};
               wq_strb[slot*4] = lane_mask(addr, size);
@@ -811,7 +880,8 @@ module tb_core (
               for (entry = 0; entry < MAX_READS; entry = entry + 1)
                 if (!ord_valid[entry] && found < 0) found = entry;
               ord_valid[found] = 1'b1;
-              ord_id[found] = (kind == `TB_K_DLD) ? `TB_DEV_RID : read_id(rob_addr[issue_index]);
+              ord_id[found] = rob_id[issue_index][6] ? rob_id[issue_index][5:0] :
+                  (kind == `TB_K_DLD) ? `TB_DEV_RID : read_id(rob_addr[issue_index]);
               ord_line[found] = line_of(rob_addr[issue_index]);
               ord_addr[found] = rob_addr[issue_index];
               ord_size[found] = rob_size[issue_index];
@@ -943,6 +1013,8 @@ module tb_core (
       for (index = 0; index < MAX_WRITES; index = index + 1) ow_valid[index] = 1'b0;
       for (index = 0; index < MAX_READS; index = index + 1) ord_valid[index] = 1'b0;
       for (index = 0; index < DIRTY_LINES; index = index + 1) dirty_valid[index] = 1'b0;
+      for (index = 0; index < ROB_DEPTH; index = index + 1) rob_id[index] = 7'd0;
+      for (index = 0; index < SB_DEPTH; index = index + 1) sb_id[index] = 7'd0;
       for (index = 0; index < 1024; index = index + 1) begin
         write_lines[index] = 7'd0;
         read_lines[index] = 7'd0;
@@ -983,7 +1055,7 @@ module tb_core (
       // Present the write address
       aw_show = wq_aw < wq_alloc;
       if (aw_show && (!m_axi_awvalid || aw_fire)) begin
-        if (aw_hold == 0 && inj_now(`TB_INJ_AWVALID)) begin
+        if (aw_hold == 0 && inj_now(`TB_INJ_AWVALID) && inj_fits(wq_cache[wq_aw%WQ_DEPTH])) begin
           aw_hold = 1;
           inj_fired(cycle + 64'd1);
         end
@@ -993,7 +1065,7 @@ module tb_core (
         aw_hold = aw_hold - 1;
       end
       slot = wq_aw % WQ_DEPTH;
-      if (aw_show && !inj_aw_live && inj_now(`TB_INJ_AW)) begin
+      if (aw_show && !inj_aw_live && inj_now(`TB_INJ_AW) && inj_fits(wq_cache[slot])) begin
         inj_aw_live = 1'b1;
         inj_fired(cycle + 64'd1);
       end
@@ -1011,7 +1083,7 @@ module tb_core (
       slot = wq_w % WQ_DEPTH;
       w_show = wq_w < wq_alloc && (wq_w < wq_aw || (wq_w == wq_aw && aw_show));
       if (w_show && (!m_axi_wvalid || w_fire)) begin
-        if (w_hold == 0 && inj_now(`TB_INJ_WVALID)) begin
+        if (w_hold == 0 && inj_now(`TB_INJ_WVALID) && inj_fits(wq_cache[slot])) begin
           w_hold = 1;
           inj_fired(cycle + 64'd1);
         end
@@ -1020,7 +1092,7 @@ module tb_core (
         w_show = 1'b0;
         w_hold = w_hold - 1;
       end
-      if (w_show && !inj_w_live && inj_now(`TB_INJ_W)) begin
+      if (w_show && !inj_w_live && inj_now(`TB_INJ_W) && inj_fits(wq_cache[slot])) begin
         inj_w_live = 1'b1;
         inj_fired(cycle + 64'd1);
       end
@@ -1032,7 +1104,7 @@ module tb_core (
       // Present the read address
       ar_show = ar_pending;
       if (ar_show && (!m_axi_arvalid || ar_fire)) begin
-        if (ar_hold == 0 && inj_now(`TB_INJ_ARVALID)) begin
+        if (ar_hold == 0 && inj_now(`TB_INJ_ARVALID) && inj_fits(ar_cache)) begin
           ar_hold = 1;
           inj_fired(cycle + 64'd1);
         end
@@ -1041,7 +1113,7 @@ module tb_core (
         ar_show = 1'b0;
         ar_hold = ar_hold - 1;
       end
-      if (ar_show && !inj_ar_live && inj_now(`TB_INJ_AR)) begin
+      if (ar_show && !inj_ar_live && inj_now(`TB_INJ_AR) && inj_fits(ar_cache)) begin
         inj_ar_live = 1'b1;
         inj_fired(cycle + 64'd1);
       end
@@ -1074,12 +1146,52 @@ module tb_core (
         rwdata[inj_bit] = ~rwdata[inj_bit];
         inj_fired(cycle + 64'd1);
       end
+      if (slots > 0 && inj_now(`TB_INJ_RET_FIELD)) begin
+        case (inj_word[1:0])
+          2'd0: rpc[inj_bit] = ~rpc[inj_bit];
+          2'd1: rinsn[inj_bit%32] = ~rinsn[inj_bit%32];
+          2'd2: rrd[inj_bit%5] = ~rrd[inj_bit%5];
+          default: rwen[0] = ~rwen[0];
+        endcase
+        inj_fired(cycle + 64'd1);
+      end
       ret_valid <= rv;
       ret_pc <= rpc;
       ret_insn <= rinsn;
       ret_rd <= rrd;
       ret_wen <= rwen;
       ret_wdata <= rwdata;
+    end
+  endtask
+
+  // Issue a read that the program never made, with its data dropped on return
+  task automatic extra_read;
+    integer found;
+    integer entry;
+    begin
+      found = 0;
+      for (entry = MAX_READS - 1; entry >= 0; entry = entry - 1) if (!ord_valid[entry]) found = entry;
+      ord_valid[found] = 1'b1;
+      ord_id[found] = `TB_EXTRA_RID;
+      ord_addr[found] = data_base(region_of(image[`TB_W_PC])) + 40'h3F80;
+      ord_line[found] = line_of(ord_addr[found]);
+      ord_size[found] = 3'd4;
+      ord_beats[found] = 9'd1;
+      ord_rob[found] = 0;
+      ord_discard[found] = 1'b1;
+      ord_dev[found] = 1'b0;
+      ord_line_fill[found] = 1'b0;
+      ord_fold[found] = 64'd0;
+      count_read(found, 1);
+      ord_seq[found] = read_seq;
+      read_seq = read_seq + 1;
+      ord_count = ord_count + 1;
+      ar_pending = 1'b1;
+      ar_id = ord_id[found];
+      ar_addr = ord_addr[found];
+      ar_len = 8'd0;
+      ar_size = 3'd4;
+      ar_cache = 4'b1111;
     end
   endtask
 
@@ -1146,6 +1258,12 @@ module tb_core (
     inj_at = 64'd0;
     inj_word = 10'd0;
     inj_bit = 6'd0;
+    inj_select = `TB_SEL_ANY;
+    flush_pulse = 1'b0;
+    script_base = 64'd0;
+    script_length = 0;
+    script_repeat = 1'b0;
+    next_write_id = 7'd0;
     hang_drain = 1'b0;
     hang_flush = 1'b0;
     early_offer = 1'b0;
@@ -1337,6 +1455,25 @@ module tb_core (
 
       // Issue loads and decode ahead
       if (!stopped) begin
+        if (!ar_pending && ord_count < MAX_READS && inj_now(`TB_INJ_EXTRA_AR)) begin
+          extra_read();
+          inj_fired(cycle + 64'd1);
+        end
+
+        // Flip a register or the PC and restart fetch from it, as a trap would
+        if (!(rob_count > 0 && rob_kind[rob_head] == `TB_K_DLD && rob_issued[rob_head])) begin
+          if (inj_now(`TB_INJ_REG)) begin
+            image[`TB_W_REG0+inj_word%`TB_REGS][inj_bit] =
+                ~image[`TB_W_REG0+inj_word%`TB_REGS][inj_bit];
+            squash(1'b0);
+            inj_fired(cycle + 64'd1);
+          end
+          if (inj_now(`TB_INJ_PC)) begin
+            image[`TB_W_PC][inj_bit%10+2] = ~image[`TB_W_PC][inj_bit%10+2];
+            squash(1'b0);
+            inj_fired(cycle + 64'd1);
+          end
+        end
         issue_loads();
         decoded = 0;
         while (decoded < WIDTH && rob_count < ROB_DEPTH && !halted()) begin
@@ -1374,6 +1511,13 @@ module tb_core (
         end
       end
 
+      // Pulse flush_ack once while running
+      flush_pulse = 1'b0;
+      if (!stopped && !flush_done && inj_now(`TB_INJ_FLUSH_ACK)) begin
+        flush_pulse = 1'b1;
+        inj_fired(cycle + 64'd1);
+      end
+
       // Corrupt the architectural state
       if (!stopped && inj_now(`TB_INJ_STATE)) begin
         image[inj_word][inj_bit] = ~image[inj_word][inj_bit];
@@ -1384,7 +1528,7 @@ module tb_core (
 
       // Handshake outputs
       drain_ack <= drain_done;
-      flush_ack <= flush_done;
+      flush_ack <= flush_done || flush_pulse;
       st_rvalid <= st_pipe_valid[st_latency-1];
       st_rdata <= st_pipe_data[st_latency-1];
     end

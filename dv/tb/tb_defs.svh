@@ -59,6 +59,19 @@
 `define TB_INJ_ARVALID 5'd10
 `define TB_INJ_DRAIN_ACK 5'd11
 `define TB_INJ_ST_RDATA 5'd12
+`define TB_INJ_FLUSH_ACK 5'd20
+`define TB_INJ_RET_FIELD 5'd21
+`define TB_INJ_REG 5'd22
+`define TB_INJ_PC 5'd23
+`define TB_INJ_EXTRA_AR 5'd24
+
+// Accesses an AW, W or AR injection may hit
+`define TB_SEL_ANY 2'd0
+`define TB_SEL_DEVICE 2'd1
+`define TB_SEL_NORMAL 2'd2
+
+// ID of the extra read an injection adds
+`define TB_EXTRA_RID 6'd61
 
 // APB response checks
 `define TB_APB_ANY 2'd0

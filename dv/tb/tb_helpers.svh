@@ -543,3 +543,61 @@ task automatic run_cycles(input integer cycles);
     repeat (cycles) @(posedge clk);
   end
 endtask
+
+// Injection limited to device or normal accesses
+task automatic core_inject_select(input integer core, input [4:0] kind, input [63:0] at,
+                                  input [9:0] word, input [5:0] bit_index, input [1:0] select);
+  begin
+    core_inject(core, kind, at, word, bit_index, 1'b0);
+    case (core)
+      0: core_slot[0].core.inj_select = select;
+      1: core_slot[1].core.inj_select = select;
+      2: core_slot[2].core.inj_select = select;
+      default: core_slot[3].core.inj_select = select;
+    endcase
+  end
+endtask
+
+// Directed instructions, keyed by retired-instruction count
+task automatic core_script_entry(input integer core, input integer index, input [3:0] kind,
+                                 input [39:0] addr, input [6:0] id);
+  case (core)
+    0: core_slot[0].core.script_entry(index, kind, addr, id);
+    1: core_slot[1].core.script_entry(index, kind, addr, id);
+    2: core_slot[2].core.script_entry(index, kind, addr, id);
+    default: core_slot[3].core.script_entry(index, kind, addr, id);
+  endcase
+endtask
+
+task automatic core_script_start(input integer core, input [63:0] base, input integer length,
+                                 input repeat_script);
+  case (core)
+    0: core_slot[0].core.script_start(base, length, repeat_script);
+    1: core_slot[1].core.script_start(base, length, repeat_script);
+    2: core_slot[2].core.script_start(base, length, repeat_script);
+    default: core_slot[3].core.script_start(base, length, repeat_script);
+  endcase
+endtask
+
+// Fabric always ready, with the shortest response latency
+task automatic fabric_fast(input integer pair, input reorder_ids);
+  case (pair)
+    0: begin
+      pair_slot[0].mem.configure(seed, 10'd1000, 0, 0, reorder_ids, 10'd0);
+      pair_slot[0].mem.w_always = 1'b1;
+    end
+    default: begin
+      pair_slot[1].mem.configure(seed + 64'd77, 10'd1000, 0, 0, reorder_ids, 10'd0);
+      pair_slot[1].mem.w_always = 1'b1;
+    end
+  endcase
+endtask
+
+// Fabric with random backpressure and a latency range
+task automatic fabric_timing(input integer pair, input [9:0] ready, input integer min_latency,
+                             input integer max_latency);
+  case (pair)
+    0: pair_slot[0].mem.configure(seed, ready, min_latency, max_latency, 1'b1, 10'd100);
+    default: pair_slot[1].mem.configure(seed + 64'd77, ready, min_latency, max_latency, 1'b1, 10'd100);
+  endcase
+endtask
