@@ -331,95 +331,94 @@ task automatic test_lock_skew(input integer skew);
   end
 endtask
 
-// A divergence on every compared output of the checker
+// A divergence on every compared output of the checker, at skews 1, 2 and 16
 task automatic test_mismatch_lanes;
+  integer skew_index;
   integer lane_index;
   integer skew;
+  integer lanes_total;
   reg [4:0] kind;
   integer lane;
+  integer latency;
+  integer worst[0:10];
   reg [31:0] old_time;
   reg [31:0] flag_time;
   reg [31:0] lanes;
+  reg [31:0] count;
   reg [31:0] status;
   reg [63:0] diverged;
   reg [8*128-1:0] text;
   begin
     setup_boot(0);
-    for (lane_index = 0; lane_index < 10; lane_index = lane_index + 1) begin
-      case (lane_index)
-        0: begin
-          kind = `TB_INJ_AW;
-          lane = `CPO_LANE_AW;
+    reg_write(pair_reg(0, `CPO_REG_RETRY_LIMIT), 32'd7);
+    lanes_total = 11;
+    for (lane_index = 0; lane_index < lanes_total; lane_index = lane_index + 1)
+      worst[lane_index] = -1000;
+    for (skew_index = 0; skew_index < 3; skew_index = skew_index + 1) begin
+      skew = (skew_index == 0) ? 1 : (skew_index == 1) ? 2 : 16;
+      enter_lock(0, skew, 64, 256);
+      for (lane_index = 0; lane_index < lanes_total; lane_index = lane_index + 1) begin
+        case (lane_index)
+          0: kind = `TB_INJ_AW;
+          1: kind = `TB_INJ_W;
+          2: kind = `TB_INJ_AR;
+          3: kind = `TB_INJ_AWVALID;
+          4: kind = `TB_INJ_WVALID;
+          5: kind = `TB_INJ_ARVALID;
+          6: kind = `TB_INJ_BREADY;
+          7: kind = `TB_INJ_RREADY;
+          8: kind = `TB_INJ_DRAIN_ACK;
+          9: kind = `TB_INJ_FLUSH_ACK;
+          default: kind = `TB_INJ_RETIRE;
+        endcase
+        lane = lane_index;
+        run_cycles(400);
+        reg_read(pair_reg(0, `CPO_REG_MISMATCH_TIME), old_time);
+        reg_read(pair_reg(0, `CPO_REG_CNT_ROLLBACK), count);
+        $sformat(text, "skew %0d, diverging the checker on lane %0d", skew, lane);
+        note(text);
+        core_inject(1, kind, cycle + 64'd20, 10'd0, 6'd0, 1'b0);
+        wait_injection(1, 40000);
+        diverged = core_inj_cycle(1);
+        wait_change(pair_reg(0, `CPO_REG_MISMATCH_TIME), old_time, 4000, flag_time);
+        reg_read(pair_reg(0, `CPO_REG_MISMATCH_LANE), lanes);
+
+        // The checker's cycle t + skew is the cycle it drove the differing output
+        latency = flag_time - (diverged[31:0] - skew);
+        $sformat(text, "primary cycle %0d, checker cycle %0d, flagged in cycle %0d, %0d cycles, limit %0d, lanes 0x%03h",
+                 diverged - skew, diverged, flag_time, latency, skew + 3, lanes);
+        note(text);
+        if (latency - skew > worst[lane]) worst[lane] = latency - skew;
+        if (flag_time > diverged[31:0] + 32'd3)
+          tb_error("a mismatch was not flagged within skew + 3 cycles");
+        if (flag_time < diverged[31:0])
+          tb_error("a mismatch was flagged before the checker drove the differing output");
+        if (!lanes[lane]) tb_error("MISMATCH_LANE does not name the diverged lane");
+        core_disarm(1);
+
+        // Every mismatch in lock must end in a rollback
+        wait_change(pair_reg(0, `CPO_REG_CNT_ROLLBACK), count, 20000, count);
+        reg_read(pair_reg(0, `CPO_REG_STATUS), status);
+        if (status[1:0] == `CPO_MODE_FAULT || fault_o == `CPO_FAULT_FATAL) begin
+          tb_error("a mismatch ended in fault instead of a rollback");
+          wait_mode(0, `CPO_MODE_FAULT, 20000);
+          clear_fault(0);
+          enter_lock(0, skew, 64, 256);
+        end else begin
+          wait_mode(0, `CPO_MODE_LOCK, 100000);
+          note("rolled back and running in lock again");
         end
-        1: begin
-          kind = `TB_INJ_W;
-          lane = `CPO_LANE_W_DATA;
-        end
-        2: begin
-          kind = `TB_INJ_AR;
-          lane = `CPO_LANE_AR;
-        end
-        3: begin
-          kind = `TB_INJ_AWVALID;
-          lane = `CPO_LANE_AWVALID;
-        end
-        4: begin
-          kind = `TB_INJ_WVALID;
-          lane = `CPO_LANE_WVALID;
-        end
-        5: begin
-          kind = `TB_INJ_ARVALID;
-          lane = `CPO_LANE_ARVALID;
-        end
-        6: begin
-          kind = `TB_INJ_BREADY;
-          lane = `CPO_LANE_BREADY;
-        end
-        7: begin
-          kind = `TB_INJ_RREADY;
-          lane = `CPO_LANE_RREADY;
-        end
-        8: begin
-          kind = `TB_INJ_DRAIN_ACK;
-          lane = `CPO_LANE_DRAIN_ACK;
-        end
-        default: begin
-          kind = `TB_INJ_RETIRE;
-          lane = `CPO_LANE_RETIRE;
-        end
-      endcase
-      skew = (lane_index * 5) % 16 + 1;
-      if (!in_lock[0]) begin
-        reg_write(pair_reg(0, `CPO_REG_RETRY_LIMIT), 32'd7);
-        enter_lock(0, skew, 64, 256);
       end
-      run_cycles(500);
-      reg_read(pair_reg(0, `CPO_REG_MISMATCH_TIME), old_time);
-      $sformat(text, "diverging the checker on lane %0d", lane);
-      note(text);
-      core_inject(1, kind, cycle + 64'd20, 10'd0, 6'd0, 1'b0);
-      wait_injection(1, 40000);
-      diverged = core_inj_cycle(1);
-      wait_change(pair_reg(0, `CPO_REG_MISMATCH_TIME), old_time, 4000, flag_time);
-      reg_read(pair_reg(0, `CPO_REG_MISMATCH_LANE), lanes);
-      reg_read(pair_reg(0, `CPO_REG_SKEW), status);
-      $sformat(text, "checker diverged in cycle %0d, flagged in cycle %0d, lanes 0x%03h",
-               diverged, flag_time, lanes);
-      note(text);
-      if (flag_time > diverged[31:0] + 32'd3 || flag_time < diverged[31:0])
-        tb_error("a mismatch was not flagged within skew + 3 cycles");
-      if (!lanes[lane]) tb_error("MISMATCH_LANE does not name the diverged lane");
-      core_disarm(1);
-      reg_read(pair_reg(0, `CPO_REG_STATUS), status);
-      if (status[1:0] == `CPO_MODE_FAULT || fault_o == `CPO_FAULT_FATAL) begin
-        wait_mode(0, `CPO_MODE_FAULT, 20000);
-        note("the mismatch ended in fault, clearing it");
-        clear_fault(0);
-      end else begin
-        wait_mode(0, `CPO_MODE_LOCK, 100000);
-        note("the mismatch was rolled back");
-      end
+      exit_lock(0);
     end
+    for (lane_index = 0; lane_index < lanes_total; lane_index = lane_index + 1) begin
+      $sformat(text, "lane %0d: worst flag latency skew + %0d cycles (limit skew + 3)", lane_index,
+               worst[lane_index]);
+      note(text);
+    end
+    enter_lock(0, 3, 64, 256);
+    run_cycles(2000);
+    expect_no_fault(0);
   end
 endtask
 
