@@ -1134,7 +1134,8 @@ module tb_core (
         bready_next = 1'b0;
         inj_fired(cycle + 64'd1);
       end
-      if (inj_now(`TB_INJ_RREADY) && m_axi_rvalid) begin
+      if (inj_now(`TB_INJ_RREADY) && m_axi_rvalid &&
+          (inj_select != `TB_SEL_MID_BURST || !m_axi_rlast)) begin
         rready_next = 1'b0;
         inj_fired(cycle + 64'd1);
       end

@@ -69,6 +69,7 @@
 `define TB_SEL_ANY 2'd0
 `define TB_SEL_DEVICE 2'd1
 `define TB_SEL_NORMAL 2'd2
+`define TB_SEL_MID_BURST 2'd3
 
 // ID of the extra read an injection adds
 `define TB_EXTRA_RID 6'd61
