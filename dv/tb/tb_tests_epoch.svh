@@ -560,6 +560,42 @@ task automatic test_rollback_one_sided(input integer core);
   end
 endtask
 
+// The checker lets an R beat in the middle of a burst pass with RREADY low
+task automatic test_mismatch_rready_burst;
+  integer iteration;
+  reg [31:0] count;
+  reg [31:0] status;
+  reg [31:0] lanes;
+  reg [8*128-1:0] text;
+  begin
+    setup_boot(0);
+    reg_write(pair_reg(0, `CPO_REG_RETRY_LIMIT), 32'd7);
+    enter_lock(0, 2, 64, 1024);
+    for (iteration = 0; iteration < 4; iteration = iteration + 1) begin
+      run_cycles(600);
+      reg_read(pair_reg(0, `CPO_REG_CNT_ROLLBACK), count);
+      note("dropping RREADY of the checker on a beat before RLAST");
+      core_inject_select(1, `TB_INJ_RREADY, cycle + 64'd20, 10'd0, 6'd0, `TB_SEL_MID_BURST);
+      wait_injection(1, 20000);
+      wait_change(pair_reg(0, `CPO_REG_CNT_ROLLBACK), count, 20000, count);
+      reg_read(pair_reg(0, `CPO_REG_MISMATCH_LANE), lanes);
+      repeat (2000) @(posedge clk);
+      reg_read(pair_reg(0, `CPO_REG_STATUS), status);
+      $sformat(text, "MISMATCH_LANE 0x%03h, STATUS 0x%08h after the rollback", lanes, status);
+      note(text);
+      if (status[1:0] == `CPO_MODE_FAULT) begin
+        reg_read(pair_reg(0, `CPO_REG_FAULT_CAUSE), status);
+        $sformat(text, "the rollback ended in fault, FAULT_CAUSE 0x%08h", status);
+        note(text);
+        core_report(1);
+        fail("the checker's unanswered read was not completed by the rollback");
+      end
+      wait_mode(0, `CPO_MODE_LOCK, 100000);
+    end
+    expect_no_fault(0);
+  end
+endtask
+
 // Versions of one line from several IDs across epochs, with reads in between
 task automatic test_forward_versions;
   integer group;
@@ -699,6 +735,7 @@ task automatic run_epoch_test(output reg found);
     else if (test_name == "rollback_checker_only" || test_name == "rollback_primary_only")
       test_rollback_one_sided(argument);
     else if (test_name == "diverge_kinds") test_diverge_kinds();
+    else if (test_name == "mismatch_rready_burst") test_mismatch_rready_burst();
     else if (test_name == "forward_versions") test_forward_versions();
     else if (test_name == "cross_id_order") test_cross_id_order();
     else found = 1'b0;
