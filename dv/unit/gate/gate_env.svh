@@ -57,6 +57,7 @@
     int w_beats_proc [0:WR_N-1];
     int w_unsettled_beats [0:WR_N-1];
     longint w_last_cycle [0:WR_N-1];
+    longint w_line_end [0:WR_N-1];
     int wr_next = 0;
 
     // Read records
@@ -443,6 +444,7 @@
                 gate_intake(w, w_beats_proc[w]);
                 unsettle(w, w_beats_proc[w], 1);
                 w_unsettled_beats[w]++;
+                w_line_end[w] = m_tail;
             end else if (w_kind[w] == K_PASS) begin
                 unsettle(w, w_beats_proc[w], 1);
                 w_unsettled_beats[w]++;
@@ -625,9 +627,11 @@
             default: begin
                 if (resp != `CPO_RESP_OKAY)
                     tb_error($sformatf("gated write id %0h got resp %0d, expected OKAY", id, resp));
-                if (strict_capacity && held_lines() > lines_cfg)
+                // Judge the write by its own lines, because beats of younger writes may wait in
+                // the intake while every line is in use
+                if (strict_capacity && w_line_end[w] - m_head > longint'(lines_cfg))
                     tb_error($sformatf("write id %0h answered while it needs line %0d of %0d (%0d issued, %0d committed, %0d B at the fabric)",
-                                       id, held_lines(), lines_cfg, m_issue - m_head,
+                                       id, w_line_end[w] - m_head, lines_cfg, m_issue - m_head,
                                        m_commit - m_head, fw_bq.size()));
                 if (int'(now - w_last_cycle[w]) > max_b_latency)
                     max_b_latency = int'(now - w_last_cycle[w]);
@@ -1303,6 +1307,7 @@
         w_beats_rcv[w] = 0;
         w_beats_proc[w] = 0;
         w_unsettled_beats[w] = 0;
+        w_line_end[w] = 0;
         for (int b = 0; b < BEATS_MAX; b++) begin
             w_data[w*BEATS_MAX+b] = '0;
             w_strb[w*BEATS_MAX+b] = '0;
