@@ -121,6 +121,17 @@ module cpo_gate #(
     localparam [`CPO_SKEW_W:0] FLAG_LATENCY = 3;
     localparam [`CPO_SKEW_W:0] AGE_ZERO = 0;
 
+    // Open the ports in the first cycle after reset
+    reg port_open_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            port_open_reg <= 1'b0;
+        end else begin
+            port_open_reg <= 1'b1;
+        end
+    end
+
     // Register the inputs
     reg pass_reg;
     wire aw_open;
@@ -138,11 +149,12 @@ module cpo_gate #(
     wire [1:0] ar_state;
 
     // Tag each write and read with the discard state it was taken in
-    cpo_axi_slice #(
+    cpo_gate_port #(
         .WIDTH(AW_W)
     ) u_aw_slice (
         .clk(clk),
         .rst_n(rst_n),
+        .open(port_open_reg),
         .s_valid(s_axi_awvalid && aw_open),
         .s_ready(aw_in_ready),
         .s_data({
@@ -164,11 +176,12 @@ module cpo_gate #(
 
     assign s_axi_awready = aw_in_ready && aw_open;
 
-    cpo_axi_slice #(
+    cpo_gate_port #(
         .WIDTH(WD_W)
     ) u_w_slice (
         .clk(clk),
         .rst_n(rst_n),
+        .open(port_open_reg),
         .s_valid(s_axi_wvalid),
         .s_ready(s_axi_wready),
         .s_data({s_axi_wdata, s_axi_wstrb, s_axi_wlast}),
@@ -178,8 +191,9 @@ module cpo_gate #(
     );
 
     // Keep an exclusive or multi-line read out while the gate drains after an exit
-    // The check is registered, so after an exit a read is taken at most every other cycle. This
-    // keeps ARREADY off the request's own payload and out of the mux's timing.
+    // The check looks at a request that waits and opens ARREADY a cycle later, which is sound
+    // because AXI holds a waiting request's payload. ARREADY never follows the payload of its own
+    // cycle, so after an exit a read is taken at most every other cycle.
     reg  ar_clear_reg;
     wire ar_in_crosses;
     wire ar_in_ready;
@@ -206,11 +220,12 @@ module cpo_gate #(
     end
     assign s_axi_arready = ar_in_ready && ar_open;
 
-    cpo_axi_slice #(
+    cpo_gate_port #(
         .WIDTH(A_W + 2)
     ) u_ar_slice (
         .clk(clk),
         .rst_n(rst_n),
+        .open(port_open_reg),
         .s_valid(s_axi_arvalid && ar_open),
         .s_ready(ar_in_ready),
         .s_data({
@@ -630,11 +645,12 @@ module cpo_gate #(
 
     // Write responses to the pair
 
-    cpo_axi_slice #(
+    cpo_gate_port #(
         .WIDTH(`CPO_FID_W + `CPO_RESP_W)
     ) u_b_slice (
         .clk(clk),
         .rst_n(rst_n),
+        .open(port_open_reg),
         .s_valid(pass_reg ? m_axi_bvalid : intake_b_valid),
         .s_ready(b_in_ready),
         .s_data(pass_reg ? {m_axi_bid, m_axi_bresp} : {intake_b_id, intake_b_resp}),
@@ -643,7 +659,7 @@ module cpo_gate #(
         .m_data({s_axi_bid, s_axi_bresp})
     );
 
-    assign m_axi_bready = rst_n && (!pass_reg || b_in_ready);
+    assign m_axi_bready = port_open_reg && (!pass_reg || b_in_ready);
 
     // Match reads against the lines
     wire job_free;
@@ -744,6 +760,28 @@ module cpo_gate #(
         .answer_len(dev_answer_len)
     );
 
+    // Register the fabric's read data, so RREADY does not follow the ID of the same cycle
+    wire [`CPO_FID_W-1:0] r_in_id;
+    wire [`CPO_DATA_W-1:0] r_in_data;
+    wire [`CPO_RESP_W-1:0] r_in_resp;
+    wire r_in_last;
+    wire r_in_valid;
+    wire r_in_ready;
+
+    cpo_gate_port #(
+        .WIDTH(RD_W)
+    ) u_r_in_slice (
+        .clk(clk),
+        .rst_n(rst_n),
+        .open(port_open_reg),
+        .s_valid(m_axi_rvalid),
+        .s_ready(m_axi_rready),
+        .s_data({m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}),
+        .m_valid(r_in_valid),
+        .m_ready(r_in_ready),
+        .m_data({r_in_id, r_in_data, r_in_resp, r_in_last})
+    );
+
     // Forward gated bytes into read data
     wire [`CPO_FID_W-1:0] r_out_id;
     wire [`CPO_DATA_W-1:0] r_out_data;
@@ -781,12 +819,12 @@ module cpo_gate #(
         .rd_index(job_rd_index),
         .rd_data(bank_data[job_bank_reg]),
         .rd_valid(bank_valid[job_bank_reg]),
-        .m_axi_rid(m_axi_rid),
-        .m_axi_rdata(m_axi_rdata),
-        .m_axi_rresp(m_axi_rresp),
-        .m_axi_rlast(m_axi_rlast),
-        .m_axi_rvalid(m_axi_rvalid),
-        .m_axi_rready(m_axi_rready),
+        .m_axi_rid(r_in_id),
+        .m_axi_rdata(r_in_data),
+        .m_axi_rresp(r_in_resp),
+        .m_axi_rlast(r_in_last),
+        .m_axi_rvalid(r_in_valid),
+        .m_axi_rready(r_in_ready),
         .out_id(r_out_id),
         .out_data(r_out_data),
         .out_resp(r_out_resp),
@@ -795,11 +833,12 @@ module cpo_gate #(
         .out_ready(r_out_ready)
     );
 
-    cpo_axi_slice #(
+    cpo_gate_port #(
         .WIDTH(RD_W)
     ) u_r_slice (
         .clk(clk),
         .rst_n(rst_n),
+        .open(port_open_reg),
         .s_valid(r_out_valid),
         .s_ready(r_out_ready),
         .s_data({r_out_id, r_out_data, r_out_resp, r_out_last}),

@@ -17,6 +17,7 @@ module cpo_gate_sva #(
     input logic [`CPO_RESP_W-1:0] s_axi_bresp,
     input logic s_axi_bvalid,
     input logic s_axi_bready,
+    input logic s_axi_arlock,
     input logic s_axi_arvalid,
     input logic s_axi_arready,
     input logic [`CPO_FID_W-1:0] s_axi_rid,
@@ -32,6 +33,7 @@ module cpo_gate_sva #(
     input logic [`CPO_LEN_W-1:0] m_axi_awlen,
     input logic [`CPO_SIZE_W-1:0] m_axi_awsize,
     input logic [`CPO_BURST_W-1:0] m_axi_awburst,
+    input logic m_axi_awlock,
     input logic [`CPO_CACHE_W-1:0] m_axi_awcache,
     input logic [`CPO_PROT_W-1:0] m_axi_awprot,
     input logic m_axi_awvalid,
@@ -46,7 +48,11 @@ module cpo_gate_sva #(
     input logic [`CPO_FID_W-1:0] m_axi_arid,
     input logic [`CPO_ADDR_W-1:0] m_axi_araddr,
     input logic [`CPO_LEN_W-1:0] m_axi_arlen,
+    input logic [`CPO_SIZE_W-1:0] m_axi_arsize,
+    input logic [`CPO_BURST_W-1:0] m_axi_arburst,
+    input logic m_axi_arlock,
     input logic [`CPO_CACHE_W-1:0] m_axi_arcache,
+    input logic [`CPO_PROT_W-1:0] m_axi_arprot,
     input logic m_axi_arvalid,
     input logic m_axi_arready,
     input logic m_axi_rvalid,
@@ -70,7 +76,8 @@ module cpo_gate_sva #(
     input logic full,
     input logic free_go,
     input logic [LINES-1:0] fwd_held_lines,
-    input logic [LINES-1:0] read_held_lines
+    input logic [LINES-1:0] read_held_lines,
+    input logic ar_in_crosses
 );
 
     localparam int IDX_W = $clog2(LINES);
@@ -100,7 +107,8 @@ module cpo_gate_sva #(
     // Check the outputs hold until taken
     a_m_aw_held :
     assert property (m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
-        {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awcache}
+        {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awlock,
+         m_axi_awcache, m_axi_awprot}
     ));
 
     a_m_w_held :
@@ -110,7 +118,8 @@ module cpo_gate_sva #(
 
     a_m_ar_held :
     assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
-        {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arcache}
+        {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arlock,
+         m_axi_arcache, m_axi_arprot}
     ));
 
     a_s_b_held :
@@ -123,15 +132,28 @@ module cpo_gate_sva #(
         {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}
     ));
 
-    // Check nothing is taken or offered in reset
+    // Note the reset edges of the last two cycles
+    logic reset_edge_q;
+    logic reset_edge_q2;
+
+    always @(posedge clk) begin
+        reset_edge_q  <= !rst_n;
+        reset_edge_q2 <= reset_edge_q;
+    end
+
+    // Check nothing is taken or offered from the first reset edge through cycle 0
     a_reset_closed :
-    assert property (disable iff (1'b0) !rst_n |-> !s_axi_awready && !s_axi_wready &&
-        !s_axi_arready && !m_axi_bready && !m_axi_rready);
+    assert property (disable iff (1'b0) reset_edge_q === 1'b1 |-> !s_axi_awready &&
+        !s_axi_wready && !s_axi_arready && !m_axi_bready && !m_axi_rready);
 
     a_reset_quiet :
-    assert property (disable iff (1'b0) !rst_n && $past(
-        !rst_n
-    ) |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !s_axi_bvalid && !s_axi_rvalid);
+    assert property (disable iff (1'b0) reset_edge_q === 1'b1 |-> !m_axi_awvalid &&
+        !m_axi_wvalid && !m_axi_arvalid && !s_axi_bvalid && !s_axi_rvalid);
+
+    // Check every port is open in cycle 1
+    a_open_in_cycle_1 :
+    assert property (reset_edge_q2 === 1'b1 && reset_edge_q === 1'b0 |-> s_axi_awready &&
+        s_axi_wready && s_axi_arready && m_axi_bready && m_axi_rready);
 
     // Check the pointer order head, ack, commit, tail
     a_ack_before_commit :
@@ -253,6 +275,10 @@ module cpo_gate_sva #(
     a_no_write_after_exit :
     assert property (!pass_reg && !lock_active && !gate_discard |-> !s_axi_awready);
 
+    a_no_exclusive_after_exit :
+    assert property (!pass_reg && !lock_active && s_axi_arvalid && (s_axi_arlock || ar_in_crosses)
+        |-> !s_axi_arready);
+
     a_no_pass_in_discard :
     assert property (gate_discard |-> !(pass_reg && m_axi_awvalid));
 
@@ -291,6 +317,7 @@ bind cpo_gate cpo_gate_sva #(
     .s_axi_bresp(s_axi_bresp),
     .s_axi_bvalid(s_axi_bvalid),
     .s_axi_bready(s_axi_bready),
+    .s_axi_arlock(s_axi_arlock),
     .s_axi_arvalid(s_axi_arvalid),
     .s_axi_arready(s_axi_arready),
     .s_axi_rid(s_axi_rid),
@@ -304,6 +331,7 @@ bind cpo_gate cpo_gate_sva #(
     .m_axi_awlen(m_axi_awlen),
     .m_axi_awsize(m_axi_awsize),
     .m_axi_awburst(m_axi_awburst),
+    .m_axi_awlock(m_axi_awlock),
     .m_axi_awcache(m_axi_awcache),
     .m_axi_awprot(m_axi_awprot),
     .m_axi_awvalid(m_axi_awvalid),
@@ -318,7 +346,11 @@ bind cpo_gate cpo_gate_sva #(
     .m_axi_arid(m_axi_arid),
     .m_axi_araddr(m_axi_araddr),
     .m_axi_arlen(m_axi_arlen),
+    .m_axi_arsize(m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_arlock(m_axi_arlock),
     .m_axi_arcache(m_axi_arcache),
+    .m_axi_arprot(m_axi_arprot),
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
     .m_axi_rvalid(m_axi_rvalid),
@@ -340,5 +372,6 @@ bind cpo_gate cpo_gate_sva #(
     .full(full),
     .free_go(free_go),
     .fwd_held_lines(fwd_held_lines),
-    .read_held_lines(read_held_lines)
+    .read_held_lines(read_held_lines),
+    .ar_in_crosses(ar_in_crosses)
 );

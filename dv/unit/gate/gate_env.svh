@@ -941,14 +941,22 @@
                                held_device_read()));
     endfunction
 
-    // Checks while reset is applied
+    // Check the ports are closed in reset and in cycle 0
     function automatic void check_in_reset();
         if ({s_axi_awready, s_axi_wready, s_axi_arready, s_axi_bvalid, s_axi_rvalid,
              m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, m_axi_bready, m_axi_rready} !== 10'd0)
-            tb_error($sformatf("valid or ready high in reset: awr %0d wr %0d arr %0d bv %0d rv %0d awv %0d wv %0d arv %0d br %0d rr %0d",
+            tb_error($sformatf("valid or ready high in reset or cycle 0: awr %0d wr %0d arr %0d bv %0d rv %0d awv %0d wv %0d arv %0d br %0d rr %0d",
                                s_axi_awready, s_axi_wready, s_axi_arready, s_axi_bvalid,
                                s_axi_rvalid, m_axi_awvalid, m_axi_wvalid, m_axi_arvalid,
                                m_axi_bready, m_axi_rready));
+    endfunction
+
+    // Check every ready is high in cycle 1
+    function automatic void check_ports_open();
+        if ({s_axi_awready, s_axi_wready, s_axi_arready, m_axi_bready, m_axi_rready} !== 5'h1f)
+            tb_error($sformatf("ready low in cycle 1: awr %0d wr %0d arr %0d br %0d rr %0d",
+                               s_axi_awready, s_axi_wready, s_axi_arready, m_axi_bready,
+                               m_axi_rready));
     endfunction
 
     // Monitor and model: one process so every event of a cycle is seen in a fixed order
@@ -1271,6 +1279,9 @@
             m_axi_bvalid <= 1'b0;
             m_axi_rvalid <= 1'b0;
         end else begin
+            // Cycle 0 is still closed and cycle 1 open
+            if (reset_cycles == 0 && now > 0) check_in_reset();
+            if (reset_cycles == 1) check_ports_open();
             reset_cycles++;
             monitor_cycle();
             drive_core();

@@ -973,10 +973,10 @@
         r0 = load(7'h06, mem_line(3101), 0);
         cycles(3);
         rst_n = 1'b1;
-        cycles(1);
+        cycles(2);
         drive_in_reset = 1'b0;
-        if (!w_aw_acc[w0]) tb_error("AW offered in the first cycle after reset was not taken");
-        if (r_kind[r0] < 0) tb_error("AR offered in the first cycle after reset was not taken");
+        if (!w_aw_acc[w0]) tb_error("AW offered in cycle 0 was not taken in cycle 1");
+        if (r_kind[r0] < 0) tb_error("AR offered in cycle 0 was not taken in cycle 1");
         wait_writes("after reset");
         wait_reads("after reset");
         note("split and lock traffic after reset");
