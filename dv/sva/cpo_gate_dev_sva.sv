@@ -39,7 +39,7 @@ module cpo_gate_dev_sva (
 
     // Check the comparator and the discard had time to stop the read
     a_hold_in_lock :
-    assert property (lock_active && ar_valid && !issue_locked |-> 32'(held) >= 32'(cfg_skew) + 3);
+    assert property (lock_active && ar_valid && !issue_locked |-> 32'(held) >= 32'(cfg_skew) + 4);
 
     a_no_issue_in_discard :
     assert property (ar_valid && !issue_locked |-> !gate_discard && writes_clear && log_room);
