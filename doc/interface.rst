@@ -935,8 +935,11 @@ once while the gate still drains its committed lines. Until the gate holds no
 line and every B is back, it takes no new write from either core (AWREADY low),
 forwards reads as in lock mode, and holds device reads until it is empty. An
 exclusive or line-crossing AR also waits with ARREADY low, so exclusive accesses
-only ever meet the pass-through. Then the gate is a pass-through. An entry that
-starts meanwhile does not wait: its open epoch queues behind the committed lines.
+only ever meet the pass-through. Because ARREADY never depends on the request
+offered in the same cycle, the gate checks a waiting AR first and takes it a
+cycle later, so in this state it takes at most one AR every two cycles. Then the
+gate is a pass-through. An entry that starts meanwhile does not wait: its open
+epoch queues behind the committed lines.
 
 Refusals
 ~~~~~~~~
@@ -966,7 +969,8 @@ constant multiply and shift (multiply by 1311, shift right by 17), which is
 exact over the whole range. Reaching the watermark, or the open limit, requests
 a checkpoint. When every line is in use, a beat that needs a new line waits
 until the drain frees one, and the write gets no B meanwhile. The intake
-pipeline may hold a few beats while it waits.
+pipeline may take a few such beats at the port (WREADY high) while it waits. An
+older write whose beats all have lines still gets its B.
 
 Gate control signals
 ~~~~~~~~~~~~~~~~~~~~

@@ -304,7 +304,7 @@ module cpo_gate #(
     assign discard_now = gate_discard && !discard_seen_reg;
     assign acked_count = ack_ptr - head_reg;
     assign held_lines = fwd_held_lines | read_held_lines;
-    assign drain_b = m_axi_bvalid && !pass_reg;
+    assign drain_b = m_axi_bvalid && m_axi_bready && !pass_reg;
 
     // Free the oldest line in the cycle its B arrives, unless a read still needs it
     assign free_go = ((head_reg != ack_ptr) || drain_b) && !held_lines[head_index];
