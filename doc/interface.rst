@@ -1003,10 +1003,11 @@ and the path to the fabric (``m_axi_*``).
    * - ``cfg_load``
      - in
      - Pulse at entry start. The gate converts ``cfg_wmark`` into a line count
-       then, and the count is in effect by the entry release.
+       one cycle later, and the count is in effect by the entry release.
    * - ``cfg_wmark``
      - in
-     - Active watermark percentage, stable from ``cfg_load`` to the release.
+     - Active watermark percentage. It takes its new value in the cycle after
+       ``cfg_load`` and is stable from then to the release.
    * - ``cfg_skew``
      - in
      - Active skew, used for the device-read hold of skew + 4 cycles.

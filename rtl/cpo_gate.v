@@ -858,10 +858,21 @@ module cpo_gate #(
     assign wmark_product = {{(PRODUCT_W - `CPO_WMARK_W) {1'b0}}, cfg_wmark} * WMARK_FACTOR;
     assign wmark_lines   = wmark_product[WMARK_SHIFT+:PTR_W];
 
+    // Convert a cycle after the load, when the register file's active copy holds the new value
+    reg wmark_load_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            wmark_load_reg <= 1'b0;
+        end else begin
+            wmark_load_reg <= cfg_load;
+        end
+    end
+
     always @(posedge clk) begin
         if (!rst_n) begin
             wmark_lines_reg <= OPEN_LIMIT;
-        end else if (cfg_load) begin
+        end else if (wmark_load_reg) begin
             wmark_lines_reg <= (wmark_lines == {PTR_W{1'b0}}) ? {{(PTR_W - 1) {1'b0}}, 1'b1} :
                 wmark_lines;
         end

@@ -1491,11 +1491,12 @@
 
     // Pair control, as the sequencer drives it
     task automatic enter_lock(input int wmark, input int skew);
-        cfg_wmark = 7'(wmark);
-        cfg_skew = 5'(skew);
+        // The register file loads its active copy at the load pulse, so new values follow it
         cfg_load = 1'b1;
         cycles(1);
         cfg_load = 1'b0;
+        cfg_wmark = 7'(wmark);
+        cfg_skew = 5'(skew);
         open_limit = (lines_cfg * 11) / 16;
         wm_lines = (wmark * open_limit) / 100;
         if (wm_lines < 1) wm_lines = 1;
