@@ -37,6 +37,7 @@ synth: synth-$(SYNTH_TOP)
 
 synth-units: $(addprefix synth-,$(SYNTH_UNITS))
 
+# The constraints leave the unbuffered reset untimed where CPO_PRE_LAYOUT is 1.
 # A clock that is out of reach makes synthesis relax it, and an SDC command that fails is only
 # warned of, so both stop the target before the report.
 synth-%: | $(BUILD)
@@ -44,7 +45,7 @@ synth-%: | $(BUILD)
 	@mkdir -p $(SYNTH_DIR)/$* && rm -f $(SYNTH_DIR)/$*/*.tsv
 	@echo "synth: $*, log in $(SYNTH_DIR)/$*/synth.log"
 	@set -eo pipefail; start=$$SECONDS; \
-	TMPDIR=/tmp $(SYNTH_TOOL) tools/synth.tcl -top $* -out $(SYNTH_DIR)/$* $(SYNTH_ARGS) \
+	CPO_PRE_LAYOUT=1 TMPDIR=/tmp $(SYNTH_TOOL) tools/synth.tcl -top $* -out $(SYNTH_DIR)/$* $(SYNTH_ARGS) \
 	    $(foreach parameter,$(SYNTH_PARAMS_$*),-param $(parameter)) \
 	    $(if $(SYNTH_KEEP_$*),-keep '$(SYNTH_KEEP_$*)') 2>&1 | tee $(SYNTH_DIR)/$*/synth.log; \
 	echo "synth: $* took $$((SECONDS - start)) s"
