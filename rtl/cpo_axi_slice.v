@@ -13,6 +13,7 @@ module cpo_axi_slice #(
     output wire [WIDTH-1:0] m_data
 );
 
+    reg open_reg;
     reg m_valid_reg;
     reg [WIDTH-1:0] m_data_reg;
     reg skid_valid_reg;
@@ -24,8 +25,9 @@ module cpo_axi_slice #(
     reg m_valid_next;
     reg skid_valid_next;
 
-    // Close the port while in reset and open it in the first cycle after
-    assign s_ready_int = rst_n && !skid_valid_reg;
+    // Open the port one cycle after reset
+    // The flag is a flop, so no ready depends on rst_n in the same cycle.
+    assign s_ready_int = open_reg && !skid_valid_reg;
     assign s_accept = s_valid && s_ready_int;
     assign out_free = m_ready || !m_valid_reg;
 
@@ -44,9 +46,11 @@ module cpo_axi_slice #(
     // Update control
     always @(posedge clk) begin
         if (!rst_n) begin
+            open_reg <= 1'b0;
             m_valid_reg <= 1'b0;
             skid_valid_reg <= 1'b0;
         end else begin
+            open_reg <= 1'b1;
             m_valid_reg <= m_valid_next;
             skid_valid_reg <= skid_valid_next;
         end

@@ -26,14 +26,15 @@ module cpo_fifo #(
     reg [PTR_W-1:0] wr_ptr_reg;
     reg [PTR_W-1:0] rd_ptr_reg;
     reg [LEVEL_W-1:0] level_reg;
+    reg open_reg;
 
     wire push;
     wire pop;
     wire in_ready_int;
     wire out_valid_int;
 
-    // Close the input while in reset and open it in the first cycle after
-    assign in_ready_int = rst_n && (level_reg != FULL_LEVEL);
+    // Open the input one cycle after reset
+    assign in_ready_int = open_reg && (level_reg != FULL_LEVEL);
     assign out_valid_int = (level_reg != {LEVEL_W{1'b0}});
     assign push = in_valid && in_ready_int;
     assign pop = out_valid_int && out_ready;
@@ -44,7 +45,9 @@ module cpo_fifo #(
             wr_ptr_reg <= {PTR_W{1'b0}};
             rd_ptr_reg <= {PTR_W{1'b0}};
             level_reg  <= {LEVEL_W{1'b0}};
+            open_reg   <= 1'b0;
         end else begin
+            open_reg <= 1'b1;
             if (push) begin
                 wr_ptr_reg <= (wr_ptr_reg == LAST_SLOT) ? {PTR_W{1'b0}} : wr_ptr_reg + 1'b1;
             end

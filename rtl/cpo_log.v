@@ -210,6 +210,7 @@ module cpo_log #(
     wire ar_pass;
     wire job_take_ar;
     reg offer_ar_reg;
+    reg open_reg;
 
     wire [R_W-1:0] r_in_data;
     wire fab_valid;
@@ -237,6 +238,15 @@ module cpo_log #(
     wire [MATCH_W-1:0] job_match;
     wire job_id_clear;
 
+    // Open the ports one cycle after reset
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            open_reg <= 1'b0;
+        end else begin
+            open_reg <= 1'b1;
+        end
+    end
+
     // Pass writes straight through
     assign m_axi_awid = s_axi_awid;
     assign m_axi_awaddr = s_axi_awaddr;
@@ -246,17 +256,17 @@ module cpo_log #(
     assign m_axi_awlock = s_axi_awlock;
     assign m_axi_awcache = s_axi_awcache;
     assign m_axi_awprot = s_axi_awprot;
-    assign m_axi_awvalid = s_axi_awvalid && rst_n;
-    assign s_axi_awready = m_axi_awready && rst_n;
+    assign m_axi_awvalid = s_axi_awvalid && open_reg;
+    assign s_axi_awready = m_axi_awready && open_reg;
     assign m_axi_wdata = s_axi_wdata;
     assign m_axi_wstrb = s_axi_wstrb;
     assign m_axi_wlast = s_axi_wlast;
-    assign m_axi_wvalid = s_axi_wvalid && rst_n;
-    assign s_axi_wready = m_axi_wready && rst_n;
+    assign m_axi_wvalid = s_axi_wvalid && open_reg;
+    assign s_axi_wready = m_axi_wready && open_reg;
     assign s_axi_bid = m_axi_bid;
     assign s_axi_bresp = m_axi_bresp;
-    assign s_axi_bvalid = m_axi_bvalid && rst_n;
-    assign m_axi_bready = s_axi_bready && rst_n;
+    assign s_axi_bvalid = m_axi_bvalid && open_reg;
+    assign m_axi_bready = s_axi_bready && open_reg;
 
     // Log occupancy and modes
     assign used = tail_reg - base_reg;
@@ -367,7 +377,7 @@ module cpo_log #(
     assign fab_offer = fab_valid && !record_beat;
     assign sel_log = offer_log_reg || (!offer_fabric_reg && log_offer && !burst_open_reg);
 
-    assign s_axi_rvalid = rst_n && (sel_log || fab_offer);
+    assign s_axi_rvalid = sel_log || fab_offer;
     assign s_axi_rid = sel_log ? job_id_reg : fab_id;
     assign log_zero = (job_kind_reg == KIND_ERROR) || (job_kind_reg == KIND_DISCARD);
     assign s_axi_rdata = sel_log ? (log_zero ? {DATA_W{1'b0}} : entry_out[E_DATA_LSB+:DATA_W]) :

@@ -176,6 +176,7 @@ module cpo_seq (
     reg start_entry;
     reg start_exit;
 
+    reg open_reg;
     wire request_take;
     wire request_pending;
     wire [`CPO_MODE_W-1:0] request_mode;
@@ -206,13 +207,22 @@ module cpo_seq (
         end
     endfunction
 
-    assign phase_detail = {{(DETAIL_W - `CPO_PH_W) {1'b0}}, phase_reg};
+    assign phase_detail  = {{(DETAIL_W - `CPO_PH_W) {1'b0}}, phase_reg};
     assign current_class = phase_class(phase_reg);
-    assign both_drained = &core_drain_ack;
-    assign both_flushed = &core_flush_ack;
+    assign both_drained  = &core_drain_ack;
+    assign both_flushed  = &core_flush_ack;
+
+    // Open the request port one cycle after reset
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            open_reg <= 1'b0;
+        end else begin
+            open_reg <= 1'b1;
+        end
+    end
 
     // Accept requests unless one waits or the pair is in fault
-    assign mode_req_ready = rst_n && !queued_reg && (mode_reg != `CPO_MODE_FAULT);
+    assign mode_req_ready = open_reg && !queued_reg && (mode_reg != `CPO_MODE_FAULT);
     assign request_take = mode_req_valid && mode_req_ready;
     assign request_pending = queued_reg || request_take;
     assign request_mode = queued_reg ? queued_mode_reg : mode_req_mode;
