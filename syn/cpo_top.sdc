@@ -16,7 +16,10 @@ set output_delay_min -20
 # Create the core clock
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Delay every port, with reset as a data input
+# Tell pre-layout timing from layout, which leaves CPO_PRE_LAYOUT unset
+set pre_layout [expr {[info exists ::env(CPO_PRE_LAYOUT)] && $::env(CPO_PRE_LAYOUT) eq "1"}]
+
+# Delay every port but the clock
 set clock_index [lsearch [all_inputs] [get_ports clk]]
 set data_inputs [lreplace [all_inputs] $clock_index $clock_index]
 set_input_delay -max $input_delay_max -clock clk $data_inputs
@@ -29,4 +32,11 @@ set_output_delay -min $output_delay_min -clock clk [all_outputs]
 set interrupt_inputs [get_ports -quiet irq_i*]
 if {[llength $interrupt_inputs] > 0} {
     set_false_path -from $interrupt_inputs
+}
+
+# Before placement rst_n is one unbuffered net that fans out to every flop of the block, so
+# its delay means nothing until layout buffers it. Pre-layout timing leaves it out, and layout
+# times it as a data input with the delays above.
+if {$pre_layout} {
+    set_false_path -from [get_ports rst_n]
 }
