@@ -70,8 +70,8 @@ Macro                   Kind                     Used by
 Constraints
 -----------
 
-``syn/cpo_top.sdc`` serves synthesis, each unit alone and layout. The reset is timed as a data
-input, like every other port.
+``syn/cpo_top.sdc`` serves synthesis, each unit alone and layout. Every port but the clock gets
+a maximum and a minimum delay of its own, inputs and outputs apart.
 
 =====================  ========  =========================================================
 Setting                Value     Reason
@@ -83,8 +83,26 @@ Output delay, maximum  444 ps    A fifth of the cycle for the far side of the po
 Output delay, minimum  -20 ps    The neighbor register's hold time and the clock skew
 =====================  ========  =========================================================
 
-There is one timing exception. Paths from ``irq_i`` are false, because the interrupt levels come
-from other clock domains and reach only the two-flop synchronizer (``cpo_sync``).
+There are two timing exceptions, and the reason for each stands beside it in the file.
+
+=====================  ===================  ================================================
+Exception              Applies              Reason
+=====================  ===================  ================================================
+From ``irq_i`` false   Always               The levels come from other clock domains and
+                                            reach only the two-flop synchronizer
+                                            (``cpo_sync``).
+From ``rst_n`` false   Before placement     The reset is one unbuffered net to every flop
+                                            until layout buffers it, so its delay is not
+                                            known before then.
+=====================  ===================  ================================================
+
+Synthesis sets ``CPO_PRE_LAYOUT`` to 1 in the environment, which selects the reset exception.
+Layout leaves it unset and times ``rst_n`` as a data input with the delays above.
+
+No ready or valid output of a unit depends on ``rst_n`` in the same cycle. Each unit opens its
+ports from a flop that reset clears, and the port multiplexer (``cpo_axi_mux``) leaves through a
+register slice on each of the five channels, so no path runs from the replicator through the
+multiplexer into the gate, or back.
 
 Reading the summary
 -------------------
@@ -107,31 +125,37 @@ only its internal paths compare with the full design.
 Results
 -------
 
-Measured with ``make synth`` (``cpo_top``, medium effort, 256 lines, skew up to 16). A run
-takes about a minute on two cores.
+Measured with ``make synth`` (``cpo_top``, medium effort, 256 lines, skew up to 16, 512 image
+words). A run takes about a minute and a half on two cores.
 
-=============  =========  =======  ======  ======  ========  ==============
-Unit           Instances  Cells    Flops   Macros  Area um2  Worst slack ps
-=============  =========  =======  ======  ======  ========  ==============
-cpo_align      2          11,287   3,068   0       1,642.1   550.0
-cpo_axi_mux    2          791      34      0       92.6      767.7
-cpo_ckpt       2          10,399   2,662   8       6,997.6   843.9
-cpo_cmp        2          2,863    144     0       356.8     -93.6
-cpo_gate       2          159,256  36,632  40      33,578.4  86.1
-cpo_log        2          22,349   5,362   0       3,135.9   230.1
-cpo_regs       1          5,305    1,237   0       732.3     171.2
-cpo_rep        2          66,385   16,168  16      11,068.8  16.4
-cpo_seq        2          1,189    210     0       148.1     766.6
-cpo_sync       1          81       32      0       12.9      1,536.3
-cpo_top        1          22       0       0       3.2       811.8
-Total          19         279,927  65,549  64      57,768.7  -93.6
-=============  =========  =======  ======  ======  ========  ==============
+===========  =========  =======  ======  ======  ========  ==============
+Unit         Instances  Cells    Flops   Macros  Area um2  Worst slack ps
+===========  =========  =======  ======  ======  ========  ==============
+cpo_align    2          11,387   3,070   0       1,647.9   614.8
+cpo_axi_mux  2          6,102    1,776   0       926.4     307.4
+cpo_ckpt     2          10,280   2,668   8       6,995.6   647.5
+cpo_cmp      2          1,530    144     0       217.5     666.4
+cpo_gate     2          170,732  37,346  40      34,733.6  -0.3
+cpo_log      2          21,716   5,364   0       3,090.3   198.5
+cpo_regs     1          5,314    1,268   0       740.7     -259.5
+cpo_rep      2          85,704   18,640  16      13,151.5  289.4
+cpo_seq      2          1,171    214     0       149.9     659.4
+cpo_sync     1          81       32      0       13.0      2,095.6
+cpo_top      1          10       0       0       0.9       860.4
+Total        19         314,027  70,522  64      61,667.3  -259.5
+===========  =========  =======  ======  ======  ========  ==============
 
-The netlist misses the clock by 93.6 ps on two endpoints (total negative slack -113.3 ps), and
-the layout estimate misses it by 39.6 ps. The failing path starts at the active skew setting in
-``cpo_regs``, selects the delayed primary output in ``cpo_rep`` (a select with a fan-out of
-311) and ends at the first compare stage of ``cpo_cmp`` (``ar_part_reg``). The macros are
-8 ``fakeram_256x64``, 40 ``fakeregfile_128x64`` and 16 ``fakeregfile_32x46``.
+The netlist misses the clock by 259.5 ps on 110 endpoints (total negative slack -5,439.8 ps),
+and the layout estimate misses it by 21.0 ps. Two groups of paths fail:
+
+* 32 endpoints in ``cpo_regs``, worst -259.5 ps. They start at the APB address
+  (``s_apb_paddr``), decode the register and its static error, and end at the read data
+  register (``rdata_reg``), which the error check can clear.
+* 78 endpoints in ``cpo_gate``, worst -0.3 ps. They start and end in the gate's AW port slice
+  (``u_aw_slice.m_data_reg``), through the gate's own acceptance of the AW it holds.
+
+No failing path crosses a unit border. The macros are 8 ``fakeram_256x64``, 40
+``fakeregfile_128x64`` and 16 ``fakeregfile_32x46``.
 
 Layout settings
 ---------------
