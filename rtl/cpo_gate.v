@@ -149,12 +149,11 @@ module cpo_gate #(
     wire [1:0] ar_state;
 
     // Tag each write and read with the discard state it was taken in
-    cpo_gate_port #(
+    cpo_axi_slice #(
         .WIDTH(AW_W)
     ) u_aw_slice (
         .clk(clk),
         .rst_n(rst_n),
-        .open(port_open_reg),
         .s_valid(s_axi_awvalid && aw_open),
         .s_ready(aw_in_ready),
         .s_data({
@@ -176,12 +175,11 @@ module cpo_gate #(
 
     assign s_axi_awready = aw_in_ready && aw_open;
 
-    cpo_gate_port #(
+    cpo_axi_slice #(
         .WIDTH(WD_W)
     ) u_w_slice (
         .clk(clk),
         .rst_n(rst_n),
-        .open(port_open_reg),
         .s_valid(s_axi_wvalid),
         .s_ready(s_axi_wready),
         .s_data({s_axi_wdata, s_axi_wstrb, s_axi_wlast}),
@@ -220,12 +218,11 @@ module cpo_gate #(
     end
     assign s_axi_arready = ar_in_ready && ar_open;
 
-    cpo_gate_port #(
+    cpo_axi_slice #(
         .WIDTH(A_W + 2)
     ) u_ar_slice (
         .clk(clk),
         .rst_n(rst_n),
-        .open(port_open_reg),
         .s_valid(s_axi_arvalid && ar_open),
         .s_ready(ar_in_ready),
         .s_data({
@@ -645,12 +642,11 @@ module cpo_gate #(
 
     // Write responses to the pair
 
-    cpo_gate_port #(
+    cpo_axi_slice #(
         .WIDTH(`CPO_FID_W + `CPO_RESP_W)
     ) u_b_slice (
         .clk(clk),
         .rst_n(rst_n),
-        .open(port_open_reg),
         .s_valid(pass_reg ? m_axi_bvalid : intake_b_valid),
         .s_ready(b_in_ready),
         .s_data(pass_reg ? {m_axi_bid, m_axi_bresp} : {intake_b_id, intake_b_resp}),
@@ -768,12 +764,11 @@ module cpo_gate #(
     wire r_in_valid;
     wire r_in_ready;
 
-    cpo_gate_port #(
+    cpo_axi_slice #(
         .WIDTH(RD_W)
     ) u_r_in_slice (
         .clk(clk),
         .rst_n(rst_n),
-        .open(port_open_reg),
         .s_valid(m_axi_rvalid),
         .s_ready(m_axi_rready),
         .s_data({m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}),
@@ -833,12 +828,11 @@ module cpo_gate #(
         .out_ready(r_out_ready)
     );
 
-    cpo_gate_port #(
+    cpo_axi_slice #(
         .WIDTH(RD_W)
     ) u_r_slice (
         .clk(clk),
         .rst_n(rst_n),
-        .open(port_open_reg),
         .s_valid(r_out_valid),
         .s_ready(r_out_ready),
         .s_data({r_out_id, r_out_data, r_out_resp, r_out_last}),

@@ -17,7 +17,6 @@ rtl/cpo_gate_span.v
 rtl/cpo_gate_fwd.v
 rtl/cpo_gate_drain.v
 rtl/cpo_gate_dev.v
-rtl/cpo_gate_port.v
 rtl/cpo_gate.v
 rtl/cpo_log.v
 rtl/cpo_ckpt.v
