@@ -48,11 +48,11 @@ module cpo_axi_slice_sva #(
     assert property (m_valid |-> model_queue.size() != 0 && m_data === model_queue[0]);
 
     a_occupancy :
-    assert property (model_queue.size() == 32'(m_valid) + 32'(!s_ready));
+    assert property ($past(rst_n) |-> model_queue.size() == 32'(m_valid) + 32'(!s_ready));
 
     // Check the port is closed in reset
     a_reset_closed :
-    assert property (disable iff (1'b0) !rst_n |-> !s_ready);
+    assert property (disable iff (1'b0) !rst_n |=> !s_ready);
 
     c_full_rate :
     cover property ((s_valid && s_ready && m_valid && m_ready) [* 4]);

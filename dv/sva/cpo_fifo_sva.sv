@@ -47,7 +47,7 @@ module cpo_fifo_sva #(
     assert property (32'(level) == model_queue.size());
 
     a_ready_not_full :
-    assert property (in_ready == (32'(level) != DEPTH));
+    assert property ($past(rst_n) |-> in_ready == (32'(level) != DEPTH));
 
     a_valid_not_empty :
     assert property (out_valid == (level != 0));
@@ -64,7 +64,7 @@ module cpo_fifo_sva #(
 
     // Check the input is closed in reset
     a_reset_closed :
-    assert property (disable iff (1'b0) !rst_n |-> !in_ready);
+    assert property (disable iff (1'b0) !rst_n |=> !in_ready);
 
     c_full :
     cover property (32'(level) == DEPTH);

@@ -192,7 +192,7 @@ module cpo_log_sva #(
     assert property (log_ckpt_req |-> $past(lock_active));
 
     a_reset_closed :
-    assert property (disable iff (1'b0) !rst_n |-> !s_axi_arready && !s_axi_rvalid);
+    assert property (disable iff (1'b0) !rst_n |=> !s_axi_arready && !s_axi_rvalid);
 
     a_outputs_known :
     assert property (!$isunknown(

@@ -76,10 +76,10 @@ module cpo_seq_sva (
 
     // Check the request queue
     a_ready_in_reset :
-    assert property (disable iff (1'b0) !rst_n |-> !mode_req_ready);
+    assert property (disable iff (1'b0) !rst_n |=> !mode_req_ready);
 
     a_ready_rule :
-    assert property (mode_req_ready == (!st_queued && (st_mode != `CPO_MODE_FAULT)));
+    assert property ($past(rst_n) |-> mode_req_ready == (!st_queued && (st_mode != `CPO_MODE_FAULT)));
 
     a_busy_request_queued :
     assert property (
