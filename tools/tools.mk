@@ -26,3 +26,9 @@ MUTANT_TOP_RUN = $(SIM_TOOL) sim --cache {work}/cache -I{rtl} -Idv/tb -f {rtl_f}
 MUTANT_GATE_RUN = $(SIM_TOOL) sim --cache {work}/cache -I{rtl} -f {gate_f} --top tb_gate --seed 1 \
     +TEST={test} +SEED=1
 SIM_GATE_RUN = $(SIM_TOOL) sim --cache $(BUILD)/sim-gate-cache -Irtl -f $(GATE_TB_F) --top tb_gate --seed {seed}
+
+# Gate and top-level tests with the formal properties bound as SVA
+FORMAL_SVA_TOP_RUN = $(SIM_TOOL) sim --cache $(BUILD)/sim-cache-$@ -Irtl -Idv/tb -f $(RTL_F) -f $(SVA_F) \
+    -f $(FORMAL_SVA_F) -f $(TB_F) --top tb_top --seed {seed}
+FORMAL_SVA_GATE_RUN = $(SIM_TOOL) sim --cache $(BUILD)/sim-cache-$@ -Irtl -f $(GATE_TB_F) \
+    -f $(FORMAL_SVA_F) --top tb_gate --seed {seed}
