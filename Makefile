@@ -18,6 +18,7 @@ SLANG ?= slang
 
 include tools/tools.mk
 include tools/synth.mk
+include formal/formal.mk
 
 .PHONY: all lint test elab mutants mutants-draw model clean format format-check \
         lint-verilator lint-slang test-verilator test-icarus test-sim test-gate test-gate-sim

@@ -1,0 +1,2 @@
+formal/sva/cpo_seq_props_sva.sv
+formal/sva/cpo_gate_props_sva.sv
