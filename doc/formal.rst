@@ -1,0 +1,441 @@
+Formal proofs
+=============
+
+The formal proofs check the two units whose ordering and progress rules
+simulation misses most easily: the gated write buffer (``cpo_gate``) and the
+phase sequencer (``cpo_seq``). Each proof wraps its unit in a property module
+under ``formal/``. The module instantiates the unit, drives every input through
+assumptions that encode the AXI rules and the core contract, keeps a small
+reference of what the unit must do, and states the properties as immediate
+assertions. SymbiYosys runs them at small sizes, with Yosys reading the RTL and
+the property modules through its built-in SystemVerilog frontend.
+
+Running the proofs
+------------------
+
+You run the CI set with ``make formal``. The target calls
+``formal/run_formal.py``, which starts each task listed in
+``formal/tasks.txt``, prints a line when a task starts and when it ends, and
+closes with ``N passed, N failed``. A task passes only when SymbiYosys reports
+PASS. A failed, undecided, timed-out or broken task counts as failed, and the
+target then exits non-zero. Every CI task has a time limit of 600 s in its
+``.sby`` file. The work folders and logs go to ``build/formal/``, one folder
+per task, and a failing task leaves its counterexample there as a VCD trace.
+
+``make formal-deep`` runs the longer tasks of ``formal/tasks_deep.txt`` in the
+same way, with work in ``build/formal-deep/`` and a time limit of 4 hours a
+task (1 hour for ``phase_count_deep``). It is not part of CI.
+
+``FORMAL_JOBS`` (default 2) sets how many tasks run at once, and
+``FORMAL_ONLY`` takes a comma-separated list of task names. You need ``sby``,
+Yosys with ``read_slang``, Bitwuzla, Yices and ABC on the path.
+
+Sizes and environment
+---------------------
+
+The gate runs with ``LINES`` = 4, so the open limit is 2 lines. The pair side
+uses two IDs (0 and 1), bursts of up to 4 beats with every AXI burst type and
+size up to 16 bytes, and a skew of 1 to 3 cycles. The watermark is any value in
+its range. Both stay fixed during a run, as they do between entries.
+
+The environment follows these rules, each taken from the interface
+specification or the AXI protocol:
+
+* A valid stays high until its ready, with its payload stable. W beats follow
+  AW order, may lead their AW, carry WLAST on the burst's last beat and strobe
+  only the beat's active lanes.
+* At most three write bursts and two reads are outstanding on the pair side.
+  Device accesses go one at a time, and no read uses the ID of an outstanding
+  device read (core contract, Device accesses).
+* ``epoch_commit`` comes only in lock mode outside discard state, with no write
+  in progress and every B handed over. ``lock_active`` rises only with the pair
+  idle, and falls either with the open epoch empty and no write in progress or
+  while ``gate_discard`` is high (a fault). ``gate_discard`` rises only in lock
+  mode and falls only with the pair idle, after at least 16 cycles. The pair
+  may offer writes in fault mode.
+* The fabric takes a W beat only after its AW, answers writes in AW order and
+  reads in order per ID, and accepts at most three writes and two reads at once.
+  A write reaches fabric memory at its B, and a read samples memory when its AR
+  is taken, which is the worst case for the gate's forwarding.
+
+Every byte of a W beat carries the beat's sequence number (1, 2, 3 and so on),
+so that any byte seen later names the write that produced it. The gate never
+looks at data values, so this costs no coverage of the merge, drain and
+forwarding paths. A chosen byte address A (and a second one, B, for ordering)
+is free and stays fixed during a run.
+
+The sequencer runs with every timeout class at 2^8 cycles, the smallest in the
+specified range. Its other inputs are free, except that mode requests are SPLIT
+or LOCK, a fault clear comes only in ``CPO_PH_FAULT``, and the retry count
+follows the checkpoint unit: it counts each ``rb_start``, clears at a commit
+that no rollback cancels and while the pair is out of lock, and
+``retry_exceeded`` reports a count above RETRY_LIMIT in the cycle after
+``rb_start``. RETRY_LIMIT is any value from 0 to 7 in ``phase_count_deep`` and
+``phase_time``, and from 0 to 3 in ``phase_count``. ``phase_count`` also frees
+the phase timer (``tmo_count_reg`` takes any value in any cycle), so a timeout
+may end a phase at any time. That only adds behaviour, so a pass still holds
+for the real timer.
+
+Properties
+----------
+
+The four proofs of the requirements map onto the tasks as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Proof
+     - Tasks
+   * - No write reaches the fabric before its epoch commits.
+     - ``lines`` (line addresses), ``writes`` (bytes)
+   * - Every committed write leaves exactly once, in order per ID.
+     - ``lines`` (line addresses and order), ``writes`` (bytes)
+   * - Reads see the youngest bytes.
+     - ``reads``
+   * - Every mode request ends in its target mode or in fault within its
+       timeouts.
+     - ``phase_time`` and ``phase_count``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 50 24
+
+   * - Task
+     - Unit
+     - Property
+     - Environment
+   * - ``phase_time``
+     - cpo_seq
+     - While a mode request is pending, no phase lasts longer than
+       2^k + 4 cycles, where k is the phase's timeout field. Steady lock with
+       a pending exit counts too, because the replay wait there has its own
+       timeout.
+     - as above
+   * - ``phase_count``, ``phase_count_deep``
+     - cpo_seq
+     - A request ends in its target mode or in fault mode after at most
+       2 x (6 x (R + 1) + 6) phase changes, where R is the largest retry limit
+       of the run (60 for R = 3, 108 for R = 7). That covers the operation
+       ahead of it and its own, each with every rollback that the retry limit
+       allows.
+     - as above
+   * - ``lines``, ``lines_deep``
+     - cpo_gate
+     - Line-level ordering. Every AW that the gate issues from a line comes
+       from a committed line, and the k-th such AW has the line address of the
+       k-th committed line. Whenever the gate reports empty, every committed
+       line has left and has its B. After an exit no write is taken before
+       every committed line has its B.
+     - all rules, no reads
+   * - ``writes``, ``writes_deep``
+     - cpo_gate
+     - The checks of ``lines`` plus byte-level ones. Every byte that leaves for
+       A or B comes from a committed write (or, when passed through, from a
+       live write), and no byte of a discarded epoch or of discard state
+       leaves. Bytes for A and B leave in increasing write order, a write to B
+       becomes visible only with every older committed write to A, and when
+       the gate reports empty the last byte that left for A is the youngest
+       committed write to A.
+     - all rules
+   * - ``reads``, ``reads_deep``
+     - cpo_gate
+     - Reads see the youngest bytes. One chosen write carries 1 in every byte
+       and all others carry 0. An R beat that returns 1 for A must come from
+       the chosen write, which must be live and no older than the youngest
+       write to A whose B was handed over before the AR was taken. When the
+       chosen write is that youngest write and no write to A has been taken
+       since, the R beat must return 1. Every R and B belongs to an outstanding
+       request of its ID, with RLAST on the burst's last beat.
+     - all rules
+   * - ``reset``
+     - cpo_gate
+     - From the first clock edge at which ``rst_n`` is sampled low until
+       reset ends (cycle 0 included), no valid or ready output is high. In
+       cycle 1 every ready output is high.
+     - reset at any time, control inputs low in cycles 0 and 1
+   * - ``cover_lines``, ``cover_reads``
+     - cpo_gate
+     - Cover statements that show how deep a run must go to reach each
+       scenario (see the next section).
+     - as ``lines`` and ``reads``
+
+Reads are switched off in ``lines`` because the read path only delays the
+freeing of lines, and without it the task reaches a depth at which lines
+drain. The byte-level checks of ``writes`` cost far more per step, so that task
+runs shallower and the line-level checks are its backstop.
+
+Depths and what they leave out
+------------------------------
+
+A bounded proof covers every trace of up to its depth in cycles, counted from
+the reset cycle. The cover tasks give the first step at which each scenario
+appears, in the environment of ``lines`` (``cover_lines``) or of ``reads``
+(``cover_reads``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Scenario
+     - First step
+   * - a pass-through AW
+     - 2
+   * - a discard of open lines
+     - 3
+   * - a commit of an open epoch
+     - 7
+   * - a read answered with a gated byte of A (``cover_reads``)
+     - 10
+   * - the AW of a committed line
+     - 11
+   * - its W beat for A
+     - 12
+   * - its B
+     - 13
+   * - the gate empty again after the drain
+     - 15
+
+Each CI depth therefore leaves out the following:
+
+* ``lines`` at depth 16 (steps 0 to 15) reaches every scenario of
+  ``cover_lines``, up to the gate empty again after one committed line has
+  drained, but not a second line to drain after that.
+* ``writes`` at depth 7 reaches pass-through writes and discards of open lines,
+  but not a commit. Its byte-level checks on committed writes are therefore
+  not proved in CI, and ``lines`` stands in for them at line level.
+  ``writes_deep`` at depth 13 would reach the W beat for A of a committed line,
+  but it has not been run.
+* ``reads`` at depth 9 reaches no read answered with a gated byte, which first
+  appears at step 10. The forwarding of the youngest bytes is therefore not
+  proved in CI, only the response bookkeeping of reads. ``reads_deep`` at
+  depth 11 reaches one such read, but not a read that meets a line being
+  freed or a second forwarded version.
+* No gate task reaches a second epoch that commits after a discard of 16
+  cycles, or a line freed and allocated again.
+
+The sequencer tasks are full proofs and have no depth.
+
+Results
+-------
+
+The CI run was measured with ``make formal FORMAL_JOBS=2`` on a host with 8
+hardware threads that other jobs shared at the same time (load average
+about 14), so the wall-clock times are pessimistic. CPU time is the solver's
+and the frontend's process time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 18 12 12 24
+
+   * - Task
+     - Engine
+     - Depth
+     - Wall time
+     - CPU time
+     - Result
+   * - ``phase_time``
+     - smtbmc Yices
+     - full proof (4-induction)
+     - 1 s
+     - 1 s
+     - pass
+   * - ``phase_count``
+     - abc pdr
+     - full proof, retry limit 0 to 3
+     - 56 s
+     - 42 s
+     - pass
+   * - ``lines``
+     - smtbmc Bitwuzla
+     - 16
+     - 396 s
+     - 208 s
+     - pass to the depth
+   * - ``writes``
+     - smtbmc Bitwuzla
+     - 7
+     - 204 s
+     - 103 s
+     - pass to the depth
+   * - ``reads``
+     - smtbmc Bitwuzla
+     - 9
+     - 196 s
+     - 110 s
+     - pass to the depth
+   * - ``reset``
+     - smtbmc Bitwuzla
+     - 6
+     - 37 s
+     - 24 s
+     - fail at step 1, case 1
+
+The whole target took 7 min 35 s of wall-clock time and 8 min 5 s of CPU
+time. It fails on the current RTL because of ``reset``. A second run with
+``FORMAL_JOBS=1``, at a load average of about 7, gave the same six results,
+and its tasks took 454 s in all (``lines`` 166 s, ``writes`` 85 s, ``reads``
+91 s, ``phase_count`` 86 s, ``reset`` 25 s, ``phase_time`` 1 s).
+
+``make formal-deep`` was run task by task, with two tasks at a time, on the
+same host. The run time of PDR varies from run to run: an earlier run of
+``phase_count_deep`` on the same RTL took 914 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 18 12 12 24
+
+   * - Task
+     - Engine
+     - Depth
+     - Wall time
+     - CPU time
+     - Result
+   * - ``phase_count_deep``
+     - abc pdr
+     - full proof, retry limit 0 to 7
+     - 278 s
+     - 167 s
+     - pass
+   * - ``cover_lines``
+     - smtbmc Bitwuzla
+     - 16
+     - 562 s
+     - 406 s
+     - pass, all seven covers reached
+   * - ``cover_reads``
+     - smtbmc Bitwuzla
+     - 12
+     - 855 s (stopped)
+     - not recorded
+     - cover reached at step 10 after 344 s, then the run was stopped, so it
+       counts as failed
+   * - ``lines_deep``
+     - smtbmc Bitwuzla
+     - 18
+     - 919 s
+     - 599 s
+     - pass to the depth
+   * - ``reads_deep``
+     - smtbmc Bitwuzla
+     - 11
+     - 2050 s
+     - 1938 s
+     - pass to the depth
+   * - ``writes_deep``
+     - smtbmc Bitwuzla
+     - 13
+     - not run
+     - not run
+     - not run
+
+Taken together, ``phase_time`` and ``phase_count_deep`` show that every mode
+request ends in its target mode or in fault mode within 108 x (2^8 + 4) cycles
+at the smallest timeouts, and within 108 x (2^k + 4) cycles for the largest
+timeout field k in general.
+
+Counterexamples
+---------------
+
+Each case gives the stimulus, the expected result and the result seen.
+
+1. Ready outputs high in cycle 0 (``reset``)
+
+   Stimulus: ``rst_n`` low for one cycle, then high, with the control inputs
+   low.
+
+   Expected: every ready output is low in cycle 0 and high in cycle 1
+   (interface specification, section Reset).
+
+   Seen: ``s_axi_awready``, ``s_axi_wready``, ``s_axi_arready``,
+   ``m_axi_bready`` and ``m_axi_rready`` are high in cycle 0. The register
+   slices and the gate's B path drive their readies as ``rst_n`` and a flop
+   term, so they follow ``rst_n`` in the same cycle instead of opening from a
+   flop that reset clears.
+
+What is not proved
+------------------
+
+* The gate proofs are bounded, to the depths in the tables. Nothing about the
+  gate is proved at LINES = 256.
+* ``lines`` leaves out reads, so a line held by a forwarding read is covered
+  only by ``writes`` and ``reads``, at their smaller depths.
+* Only the chosen bytes are watched in a run. They are free, so the proof
+  covers every choice, but the byte-level checks look at those bytes alone.
+* ``epoch_commit`` is a free input under the rules above. That a commit comes
+  only on matching states is the checkpoint unit's job and is not proved here.
+* The gate's timing targets (throughput, B and AR latency, the side-slot hold
+  of skew + 4 cycles), the watermark and open-limit checkpoint requests, the
+  protocol-error pulses and device-read issue rules beyond ordering are not
+  checked here. The gate's own testbench covers them.
+* ``writes_deep`` has not been run, so the byte-level checks on committed
+  writes are not proved at any depth.
+* The sequencer proofs take the other units' handshakes as free inputs. They
+  show bounded progress and say nothing about the values the sequencer drives
+  on its other outputs. In CI the phase count is proved for retry limits up to
+  3 only.
+
+Simulation versions
+-------------------
+
+Each property also has a concurrent SVA version in ``formal/sva/``, written as
+a checker module with a ``bind`` statement, in the same way as the unit
+checkers under ``dv/sva/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - File
+     - Binds to
+     - Checks
+   * - ``cpo_seq_props_sva.sv``
+     - cpo_seq
+     - the phase time (outside the steady phases) and the phase count of each
+       request
+   * - ``cpo_gate_props_sva.sv``
+     - cpo_gate
+     - committed lines only, no write taken after an exit before the drain,
+       every committed line once, the youngest committed byte last, reads of
+       the youngest bytes
+   * - ``cpo_gate_reset_sva.sv``
+     - cpo_gate
+     - the checks of the ``reset`` task
+
+In simulation the watched byte is the first byte that the gate takes in lock
+mode, and values are compared as written rather than by sequence number.
+``formal/sva/sva.f`` lists the first two files and ``formal/sva/sva_reset.f``
+all three.
+
+``make formal-sva`` runs, in the simulator, a few gate tests with
+``formal/sva/sva.f`` added to the gate's own testbench, a few top-level tests
+with it added next to ``dv/sva/sva.f``, and the reset tests of both with
+``formal/sva/sva_reset.f``. The reset tests that fail as the case above
+predicts are listed in ``formal/sva/known_issues.txt``. The results of one run, measured
+with ``make formal-sva JOBS=1`` (55 s):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Group
+     - Tests
+     - Result
+   * - gate unit, ``sva.f``
+     - ``commit_discard_8``, ``queued_epochs_8``, ``forward_versions_8``, ``discard_state_8``, ``post_exit_drain_8``, ``device_write_order_8``, and ``random_8`` and ``random_256`` at seeds 1 to 3
+     - 12 runs pass
+   * - top level, ``sva.f``
+     - ``lock_entry_exit``, ``mode_queue``, ``rollback_recover``, ``drain_timeout``, ``retry_limit_7``, ``device_replay``
+     - 6 runs pass
+   * - gate unit, ``sva_reset.f``
+     - ``reset_traffic_8``, ``reset_traffic_256``
+     - both fail on ``a_reset_quiet`` (case 1), listed as known
+   * - top level, ``sva_reset.f``
+     - ``reset_regs``, ``reset_traffic``
+     - both fail on ``a_reset_quiet`` in the gates of both pairs (case 1), listed as known
+
+One planted fault was run, on a copy of the RTL in which the drain reads open
+lines (the drain's ``commit_ptr`` tied to the tail pointer). In the simulator
+``a_line_after_commit`` fired in ``commit_discard_8``, and ``lines`` (at depth
+10) failed at step 7 on the same assertion in its formal form. No other planted
+fault was run.
