@@ -1053,16 +1053,17 @@ module cpo_gate_formal #(
 
     // Scenarios the bounded runs must reach
     always @(*) begin
-        if (COVER && live) begin
+        if (COVER && live && !TAG_DATA) begin
             cover (epoch_commit && (open_lines != '0));
             cover (f_aw_go && f_aw_gated);
             cover (f_w_go && fw_target.gated && fw_hits_a);
             cover (f_b_go && fw[0].gated);
             cover (gate_empty && (b_out != '0));
             cover (discard_rise && (open_lines != '0));
-            cover (r_go && rd_found && r_target.check && r_hits_a && (r_value != '0) && lock_active);
             cover (f_aw_go && !f_aw_gated);
         end
+        if (COVER && live && TAG_DATA)
+            cover (r_go && rd_found && r_target.check && r_hits_a && (r_value != '0) && lock_active);
     end
 
 endmodule
