@@ -305,6 +305,39 @@ task automatic apply_reset(input integer cycles, input early);
   end
 endtask
 
+function automatic [63:0] core_early_ar_cycle(input integer core);
+  case (core)
+    0: core_early_ar_cycle = core_slot[0].core.early_ar_cycle;
+    1: core_early_ar_cycle = core_slot[1].core.early_ar_cycle;
+    2: core_early_ar_cycle = core_slot[2].core.early_ar_cycle;
+    default: core_early_ar_cycle = core_slot[3].core.early_ar_cycle;
+  endcase
+endfunction
+
+// Reset everything, offer transfers on the chosen cores and start an APB write in cycle 0
+task automatic apply_reset_write(input integer cycles, input [3:0] cores, input [11:0] addr,
+                                 input [31:0] data);
+  integer core;
+  begin
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (cycles - 1) @(posedge clk);
+    @(negedge clk);
+    for (core = 0; core < 4; core = core + 1) if (cores[core]) core_early_offer(core);
+    apb_cmd_write = 1'b1;
+    apb_cmd_addr = addr;
+    apb_cmd_wdata = data;
+    apb_cmd_strb = 4'hF;
+    apb_cmd_check = `TB_APB_OKAY;
+    apb_cmd_compare = 1'b0;
+    apb_cmd_expect = 32'd0;
+    apb_cmd_mask = 32'd0;
+    apb_cmd_valid = 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b1;
+  end
+endtask
+
 // Program every core and memory, then reset
 task automatic start_test(input random_fill);
   integer core;

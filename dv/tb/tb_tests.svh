@@ -76,11 +76,28 @@ task automatic clear_fault(input integer pair);
   end
 endtask
 
-// Outputs during reset and readies in the first cycle after it, as the monitor saw them
+// Outputs during reset and the AXI readies in cycles 0 and 1, as the monitor saw them
 task automatic check_reset_rules;
   begin
     if (reset_outputs_bad) tb_error("an output was not at its reset value during reset");
-    if (first_cycle_ready_bad) tb_error("a ready output was low in the first cycle after reset");
+    if (first_cycle_ready_bad) tb_error("an AXI ready output was high in cycle 0 after reset");
+    if (second_cycle_ready_bad) tb_error("an AXI ready output was low in cycle 1 after reset");
+  end
+endtask
+
+// Transfers offered in cycle 0 after a reset must be taken in cycle 1
+task automatic check_early_offers(input [3:0] cores);
+  integer core;
+  reg [8*128-1:0] text;
+  begin
+    for (core = 0; core < 4; core = core + 1)
+      if (cores[core]) begin
+        $sformat(text, "core %0d: write offered in cycle 0 taken in cycle %0d, read in cycle %0d",
+                 core, core_early_cycle(core), core_early_ar_cycle(core));
+        note(text);
+        if (core_early_cycle(core) != 64'd1 || core_early_ar_cycle(core) != 64'd1)
+          tb_error("a transfer offered in cycle 0 after reset was not taken in cycle 1");
+      end
   end
 endtask
 
@@ -678,9 +695,7 @@ task automatic test_reset_traffic;
     if (apb_cycle != 64'd1 || apb_rsp_err !== 1'b0 || apb_rsp_rdata !== `CPO_ID_VALUE)
       tb_error("an APB read started in the first cycle after reset failed");
     repeat (4) @(posedge clk);
-    if (core_early_cycle(0) != 64'd0 || core_early_cycle(2) != 64'd0 ||
-        core_slot[0].core.early_ar_cycle != 64'd0 || core_slot[2].core.early_ar_cycle != 64'd0)
-      tb_error("a transfer offered in the first cycle after reset was not taken in that cycle");
+    check_early_offers(4'b0101);
     reg_expect(pair_reg(0, `CPO_REG_STATUS), 32'd0, 32'hFFFF_FFFF);
     reg_expect(pair_reg(0, `CPO_REG_CNT_ENTRY), 32'd0, 32'hFFFF_FFFF);
     reg_expect(pair_reg(0, `CPO_REG_SKEW), 32'd2, 32'hFFFF_FFFF);
@@ -688,8 +703,31 @@ task automatic test_reset_traffic;
     if (data != apb_cycle[31:0]) tb_error("CYCLE does not read the number of its access cycle");
     check_reset_rules();
     run_cycles(3000);
-    note("reset with both pairs split under traffic");
-    apply_reset(2, 1'b0);
+    note("reset with both pairs split under traffic, then a write and offers on all cores in cycle 0");
+    apply_reset_write(2, 4'b1111, pair_reg(1, `CPO_REG_SKEW), 32'd9);
+    wait (!apb_cmd_valid);
+    if (apb_cycle != 64'd1 || apb_rsp_err !== 1'b0)
+      tb_error("an APB write started in the first cycle after reset failed");
+    repeat (4) @(posedge clk);
+    check_early_offers(4'b1111);
+    reg_expect(pair_reg(1, `CPO_REG_SKEW), 32'd9, 32'hFFFF_FFFF);
+    check_reset_rules();
+    run_cycles(2000);
+    setup_boot(0);
+    reg_write(pair_reg(0, `CPO_REG_IMAGE_WORDS), 32'd512);
+    ref_image_words(0, 512);
+    note("reset in the middle of an entry on pair 0");
+    request_mode(0, `CPO_MODE_LOCK);
+    while (core_flush_req[0] !== 1'b1) @(posedge clk);
+    apply_reset_write(3, 4'b1111, pair_reg(0, `CPO_REG_MODE_REQ), 32'd0);
+    wait (!apb_cmd_valid);
+    if (apb_cycle != 64'd1 || apb_rsp_err !== 1'b0)
+      tb_error("an APB write started in the first cycle after reset failed");
+    repeat (4) @(posedge clk);
+    check_early_offers(4'b1111);
+    reg_expect(pair_reg(0, `CPO_REG_STATUS), 32'd0, 32'hFFFF_FFFF);
+    reg_expect(pair_reg(0, `CPO_REG_CNT_ENTRY), 32'd0, 32'hFFFF_FFFF);
+    check_reset_rules();
     run_cycles(2000);
     setup_boot(0);
     enter_lock(0, 2, 64, 1024);

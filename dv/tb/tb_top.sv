@@ -463,6 +463,7 @@ module tb_top;
   reg reset_seen;
   reg reset_outputs_bad;
   reg first_cycle_ready_bad;
+  reg second_cycle_ready_bad;
   reg [1:0] in_lock;
   reg check_device_pops;
 
@@ -623,13 +624,21 @@ module tb_top;
       last_fault = `CPO_FAULT_OK;
     end else begin
       reset_seen = 1'b0;
+
+      // Check that the AXI ports stay shut in cycle 0 and are all open in cycle 1
       if (cycle == 64'd0 &&
+          (s_axi_awready !== 4'h0 || s_axi_wready !== 4'h0 || s_axi_arready !== 4'h0 ||
+           m_axi_bready !== 2'b00 || m_axi_rready !== 2'b00)) begin
+        $display("[%0d] cycle 0: AWREADY %b WREADY %b ARREADY %b BREADY %b RREADY %b", cycle,
+                 s_axi_awready, s_axi_wready, s_axi_arready, m_axi_bready, m_axi_rready);
+        first_cycle_ready_bad = 1'b1;
+      end
+      if (cycle == 64'd1 &&
           (s_axi_awready !== 4'hF || s_axi_wready !== 4'hF || s_axi_arready !== 4'hF ||
            m_axi_bready !== 2'b11 || m_axi_rready !== 2'b11)) begin
-        $display("[%0d] cycle 0: AWREADY %b WREADY %b ARREADY %b BREADY %b RREADY %b PREADY %b",
-                 cycle, s_axi_awready, s_axi_wready, s_axi_arready, m_axi_bready, m_axi_rready,
-                 s_apb_pready);
-        first_cycle_ready_bad = 1'b1;
+        $display("[%0d] cycle 1: AWREADY %b WREADY %b ARREADY %b BREADY %b RREADY %b", cycle,
+                 s_axi_awready, s_axi_wready, s_axi_arready, m_axi_bready, m_axi_rready);
+        second_cycle_ready_bad = 1'b1;
       end
       if (fault_o !== `CPO_FAULT_OK && fault_o !== `CPO_FAULT_FATAL)
         tb_error("fault_o is not a valid dual-rail code");
@@ -696,6 +705,7 @@ module tb_top;
     reset_seen = 1'b0;
     reset_outputs_bad = 1'b0;
     first_cycle_ready_bad = 1'b0;
+    second_cycle_ready_bad = 1'b0;
     in_lock = 2'b00;
     check_device_pops = 1'b1;
     fault_cycle = 64'd0;
