@@ -68,12 +68,21 @@ module tb_axi_mem (
   reg [9:0] gap_permille;
   integer b_error_at;
   integer b_error_id;
+  integer b_delay;
+
+  // Exclusive monitor, one reservation by address
+  reg excl_reserved;
+  reg [39:0] excl_reserved_addr;
+  reg wa_excl[0:SLOTS-1];
+  reg wa_failed[0:SLOTS-1];
+  reg rd_excl[0:SLOTS-1];
   reg [63:0] rng;
 
   // Observations
   integer error_count;
   reg [8*128-1:0] error_text;
   integer device_pops;
+  integer device_pops_at[0:`TB_DEV_BYTES/8-1];
   integer device_writes;
   integer writes_done;
   integer reads_done;
@@ -280,10 +289,16 @@ module tb_axi_mem (
     end
   endtask
 
-  initial begin
+  initial begin : setup
+    integer slot_index;
     error_count = 0;
     error_text = "";
     device_pops = 0;
+    for (slot_index = 0; slot_index < `TB_DEV_BYTES / 8; slot_index = slot_index + 1)
+      device_pops_at[slot_index] = 0;
+    b_delay = -1;
+    excl_reserved = 1'b0;
+    excl_reserved_addr = 40'd0;
     device_writes = 0;
     writes_done = 0;
     reads_done = 0;
@@ -351,6 +366,10 @@ module tb_axi_mem (
         wa_size[slot] = s_axi_awsize;
         wa_dev[slot] = is_device(s_axi_awaddr);
         wa_error[slot] = (b_error_at >= 0 && writes_accepted == b_error_at);
+        wa_excl[slot] = s_axi_awlock && excl_reserved && excl_reserved_addr == s_axi_awaddr;
+        wa_failed[slot] = s_axi_awlock && !wa_excl[slot];
+        if (s_axi_awlock || (excl_reserved && excl_reserved_addr[39:6] == s_axi_awaddr[39:6]))
+          excl_reserved = 1'b0;
         if (!is_device(s_axi_awaddr) && !is_memory(s_axi_awaddr))
           model_error("write outside the memory map");
         if (is_device(s_axi_awaddr) && (s_axi_awlen != 8'd0 || s_axi_awcache[1]))
@@ -375,7 +394,7 @@ module tb_axi_mem (
               dev_log_id[device_writes] = wa_id[slot];
             end
             device_writes = device_writes + 1;
-          end else if (is_memory(addr)) begin
+          end else if (is_memory(addr) && !wa_failed[slot]) begin
             data = mem[beat_index(addr)];
             for (byte_index = 0; byte_index < 16; byte_index = byte_index + 1)
               if (s_axi_wstrb[byte_index]) data[byte_index*8+:8] = s_axi_wdata[byte_index*8+:8];
@@ -386,8 +405,10 @@ module tb_axi_mem (
             if (b_next_seq - b_first >= SLOTS) model_error("more write responses pending than slots");
             b_valid[response] = 1'b1;
             b_id[response] = wa_id[slot];
-            b_resp[response] = wa_error[slot] ? `CPO_RESP_SLVERR : `CPO_RESP_OKAY;
+            b_resp[response] = wa_error[slot] ? `CPO_RESP_SLVERR :
+                wa_excl[slot] ? `CPO_RESP_EXOKAY : `CPO_RESP_OKAY;
             b_time[response] = cycle + latency();
+            if (b_delay >= 0) b_time[response] = cycle + b_delay;
             b_next_seq = b_next_seq + 1;
             b_count = b_count + 1;
             if (wa_error[slot]) b_errors_sent = b_errors_sent + 1;
@@ -408,6 +429,11 @@ module tb_axi_mem (
         rd_len[slot] = s_axi_arlen;
         rd_size[slot] = s_axi_arsize;
         rd_dev[slot] = is_device(s_axi_araddr);
+        rd_excl[slot] = s_axi_arlock;
+        if (s_axi_arlock) begin
+          excl_reserved = 1'b1;
+          excl_reserved_addr = s_axi_araddr;
+        end
         rd_time[slot] = cycle + latency();
         rd_next_seq = rd_next_seq + 1;
         rd_count = rd_count + 1;
@@ -455,6 +481,7 @@ module tb_axi_mem (
           addr = beat_addr(rd_addr[rd_current], rd_size[rd_current], rd_beat);
           if (rd_dev[rd_current]) begin
             device_pops = device_pops + 1;
+            device_pops_at[addr[11:3]] = device_pops_at[addr[11:3]] + 1;
             value = 64'hD000_0000_0000_0000 | {23'd0, port_index, 40'd0} | device_pops;
             data = {value, value};
           end else if (is_memory(addr)) data = mem[beat_index(addr)];
@@ -462,7 +489,7 @@ module tb_axi_mem (
           s_axi_rvalid <= 1'b1;
           s_axi_rid <= rd_id[rd_current];
           s_axi_rdata <= data;
-          s_axi_rresp <= `CPO_RESP_OKAY;
+          s_axi_rresp <= rd_excl[rd_current] ? `CPO_RESP_EXOKAY : `CPO_RESP_OKAY;
           s_axi_rlast <= rd_beat == rd_len[rd_current];
         end else s_axi_rvalid <= 1'b0;
       end

@@ -117,6 +117,16 @@ module tb_core (
   reg hang_drain;
   reg hang_flush;
   reg early_offer;
+  reg [3:0] dev_slots;
+
+  // One exclusive read and write, started by a test while the core is quiet
+  integer excl_step;
+  reg excl_done;
+  reg [39:0] excl_addr;
+  reg [1:0] excl_rresp;
+  reg [1:0] excl_bresp;
+  reg ar_lock;
+  reg wq_lock[0:WQ_DEPTH-1];
 
   // Divergence injection
   reg [4:0] inj_kind;
@@ -435,6 +445,7 @@ module tb_core (
       wq_len[slot] = len;
       wq_size[slot] = size;
       wq_cache[slot] = dev ? 4'b0000 : 4'b1111;
+      wq_lock[slot] = 1'b0;
       for (index = 0; index < 4; index = index + 1) begin
         wq_data[slot*4+index] = 128'd0;
         wq_strb[slot*4+index] = 16'd0;
@@ -564,7 +575,7 @@ module tb_core (
         end
         `TB_K_DLD, `TB_K_DST: begin
           size = 3'd3;
-          addr = `TB_DEV_BASE + {30'd0, region, 8'd0} + {32'd0, hash[27:24], 3'd0};
+          addr = `TB_DEV_BASE + {30'd0, region, 8'd0} + {32'd0, hash[27:24] & dev_slots, 3'd0};
         end
         `TB_K_BR: next_pc = code_base(region) | {52'd0, hash[49:40], 2'b00};
         `TB_K_CSR: begin
@@ -954,6 +965,8 @@ module tb_core (
       dirty_victim = 0;
       store_waiting = 1'b0;
       ar_pending = 1'b0;
+      ar_lock = 1'b0;
+      excl_step = 0;
       draining = 1'b0;
       flushing = 1'b0;
       drain_done = 1'b0;
@@ -1003,7 +1016,7 @@ module tb_core (
       m_axi_awlen <= wq_len[slot];
       m_axi_awsize <= wq_size[slot];
       m_axi_awburst <= `CPO_BURST_INCR;
-      m_axi_awlock <= 1'b0;
+      m_axi_awlock <= wq_lock[slot];
       m_axi_awcache <= wq_cache[slot];
       m_axi_awprot <= 3'b000;
 
@@ -1051,7 +1064,7 @@ module tb_core (
       m_axi_arlen <= ar_len;
       m_axi_arsize <= ar_size;
       m_axi_arburst <= `CPO_BURST_INCR;
-      m_axi_arlock <= 1'b0;
+      m_axi_arlock <= ar_lock;
       m_axi_arcache <= ar_cache;
       m_axi_arprot <= 3'b000;
 
@@ -1080,6 +1093,64 @@ module tb_core (
       ret_rd <= rrd;
       ret_wen <= rwen;
       ret_wdata <= rwdata;
+    end
+  endtask
+
+  task automatic start_exclusive(input [39:0] addr, input reserve);
+    begin
+      excl_addr = addr;
+      excl_done = 1'b0;
+      excl_step = reserve ? 1 : 3;
+    end
+  endtask
+
+  // Step the exclusive access: read with AxLOCK, then a 16-byte write with AxLOCK
+  task automatic step_exclusive(input r_fire, input b_fire);
+    integer found;
+    integer entry;
+    integer slot;
+    begin
+      if (excl_step == 1 && !ar_pending) begin
+        found = 0;
+        for (entry = MAX_READS - 1; entry >= 0; entry = entry - 1) if (!ord_valid[entry]) found = entry;
+        ord_valid[found] = 1'b1;
+        ord_id[found] = read_id(excl_addr);
+        ord_line[found] = line_of(excl_addr);
+        ord_addr[found] = excl_addr;
+        ord_size[found] = 3'd4;
+        ord_beats[found] = 9'd1;
+        ord_rob[found] = 0;
+        ord_discard[found] = 1'b1;
+        ord_dev[found] = 1'b0;
+        ord_line_fill[found] = 1'b0;
+        ord_fold[found] = 64'd0;
+        count_read(found, 1);
+        ord_seq[found] = read_seq;
+        read_seq = read_seq + 1;
+        ord_count = ord_count + 1;
+        ar_pending = 1'b1;
+        ar_lock = 1'b1;
+        ar_id = ord_id[found];
+        ar_addr = excl_addr;
+        ar_len = 8'd0;
+        ar_size = 3'd4;
+        ar_cache = 4'b1111;
+        excl_step = 2;
+      end else if (excl_step == 2 && r_fire && m_axi_rid == read_id(excl_addr)) begin
+        excl_rresp = m_axi_rresp;
+        excl_step = 3;
+      end else if (excl_step == 3 && can_write(line_of(excl_addr), 1'b0)) begin
+        new_write(excl_addr, 8'd0, 3'd4, 1'b0);
+        slot = last_write_slot();
+        wq_data[slot*4] = {mix64(excl_addr), mix64(~excl_addr)};
+        wq_strb[slot*4] = 16'hFFFF;
+        wq_lock[slot] = 1'b1;
+        excl_step = 4;
+      end else if (excl_step == 4 && b_fire && m_axi_bid == write_id(excl_addr)) begin
+        excl_bresp = m_axi_bresp;
+        excl_step = 0;
+        excl_done = 1'b1;
+      end
     end
   endtask
 
@@ -1149,6 +1220,10 @@ module tb_core (
     hang_drain = 1'b0;
     hang_flush = 1'b0;
     early_offer = 1'b0;
+    dev_slots = 4'hF;
+    excl_done = 1'b0;
+    excl_rresp = 2'b00;
+    excl_bresp = 2'b00;
     early_cycle = 64'hFFFF_FFFF_FFFF_FFFF;
     early_ar_cycle = 64'hFFFF_FFFF_FFFF_FFFF;
     early_aw_waiting = 1'b0;
@@ -1246,6 +1321,7 @@ module tb_core (
       end
       if (ar_fire) begin
         ar_pending = 1'b0;
+        ar_lock = 1'b0;
           inj_ar_live = 1'b0;
       end
 
@@ -1380,6 +1456,7 @@ module tb_core (
         inj_fired(cycle + 64'd1);
       end
 
+      if (excl_step != 0) step_exclusive(r_fire, b_fire);
       present_outputs(aw_fire, w_fire, ar_fire);
 
       // Handshake outputs

@@ -103,6 +103,7 @@ module tb_ref (
   integer pending_dld;
   integer epoch_read_errors;
   integer committed_dld;
+  integer committed_dld_role[0:1];
   integer tentative_dld;
   integer device_values_seen;
   integer device_reads_across;
@@ -483,6 +484,7 @@ module tb_ref (
         ref_error("a committed epoch read data other than the youngest written bytes");
       ln_commit = ln_tent;
       committed_dld = committed_dld + tentative_dld;
+      committed_dld_role[0] = committed_dld_role[0] + tentative_dld;
       pending_dld = pending_dld - tentative_dld;
       tentative = 1'b0;
       commits = commits + 1;
@@ -728,6 +730,8 @@ module tb_ref (
     discards = 0;
     reads_checked = 0;
     committed_dld = 0;
+    committed_dld_role[0] = 0;
+    committed_dld_role[1] = 0;
     device_values_seen = 0;
     device_reads_across = 0;
     primary_releases = 0;
@@ -812,7 +816,10 @@ module tb_ref (
           if (core_ret_valid[core*6+slot]) begin
             kind = core_ret_insn[(core*6+slot)*32+4+:4];
             if (kind == `TB_K_DLD) begin
-              if (!control_wt[role]) committed_dld = committed_dld + 1;
+              if (!control_wt[role]) begin
+                committed_dld = committed_dld + 1;
+                committed_dld_role[role] = committed_dld_role[role] + 1;
+              end
               else if (role == 0) pending_dld = pending_dld + 1;
             end
           end
