@@ -220,6 +220,9 @@ always @(posedge clk) begin : review_monitor
     for (core = 0; core < 2; core = core + 1) begin
       if (!core_drain_req[core] && review_drain_last[core]) review_pc_armed[core] = 1'b1;
       if (review_pc_armed[core] && core_ret_valid[core*6]) begin
+        if (review_trace)
+          $display("[%0d] trace: core %0d first retires PC %h kind %0d after a release", cycle, core,
+                   core_ret_pc[core*6*64+:64], core_ret_insn[core*6*32+4+:4]);
         review_first_pc[core] = core_ret_pc[core*6*64+:64];
         review_pc_armed[core] = 1'b0;
       end
@@ -775,7 +778,11 @@ task automatic test_review_fault_clear_contexts;
     run_cycles(500);
     note("clearing the fault");
     clear_fault(0);
-    repeat (20) @(posedge clk);
+    limit = cycle + 2000;
+    while (review_pc_armed != 2'b00) begin
+      @(posedge clk);
+      review_wait_until(limit, "a core retired nothing after the fault-clear release");
+    end
     $sformat(text, "device reads sent to the fabric: %0d at the fault, %0d at the fault-clear release",
              reads_at_fault, review_dev_ar_at_release);
     note(text);
