@@ -115,6 +115,10 @@ module cpo_axi_mux (
     wire order_valid;
     wire order_source;
     wire order_pop;
+    wire order_push;
+    wire order_bypass;
+    wire w_head_valid;
+    wire w_source;
     // The queue's own full flag throttles AW, so its level is left unread
     /* verilator lint_off UNUSEDSIGNAL */
     wire [ORDER_LEVEL_W-1:0] order_level;
@@ -233,13 +237,16 @@ module cpo_axi_mux (
     // Queue the W source when an AW is first presented
     // The source is pushed before AWREADY so that W never waits on the address
     // handshake, as AXI requires of a master.
+    // Skip the queue when it is empty and the burst's only beat leaves with its AW
+    assign order_push = aw_new && !(order_bypass && w_fire && s_axi_wlast[aw_source]);
+
     cpo_fifo #(
         .WIDTH(1),
         .DEPTH(ORDER_DEPTH)
     ) u_order (
         .clk(clk),
         .rst_n(rst_n),
-        .in_valid(aw_new),
+        .in_valid(order_push),
         .in_ready(order_in_ready),
         .in_data(aw_source),
         .out_valid(order_valid),
@@ -249,15 +256,20 @@ module cpo_axi_mux (
     );
 
     // Pass W from the source at the head of the order queue
-    assign w_valid = order_valid && s_axi_wvalid[order_source];
+    // With the queue empty, the source of the AW presented in this cycle is the head, so a
+    // burst that starts after an idle spell loses no cycle to the queue's register.
+    assign order_bypass = !order_valid && aw_new;
+    assign w_head_valid = order_valid || order_bypass;
+    assign w_source = order_valid ? order_source : aw_source;
+    assign w_valid = w_head_valid && s_axi_wvalid[w_source];
     assign w_fire = w_valid && w_ready;
-    assign order_pop = w_fire && s_axi_wlast[order_source];
-    assign s_axi_wready[0] = order_valid && !order_source && w_ready;
-    assign s_axi_wready[1] = order_valid && order_source && w_ready;
+    assign order_pop = order_valid && w_fire && s_axi_wlast[w_source];
+    assign s_axi_wready[0] = w_head_valid && !w_source && w_ready;
+    assign s_axi_wready[1] = w_head_valid && w_source && w_ready;
     assign w_data = {
-        s_axi_wdata[order_source*`CPO_DATA_W+:`CPO_DATA_W],
-        s_axi_wstrb[order_source*`CPO_STRB_W+:`CPO_STRB_W],
-        s_axi_wlast[order_source]
+        s_axi_wdata[w_source*`CPO_DATA_W+:`CPO_DATA_W],
+        s_axi_wstrb[w_source*`CPO_STRB_W+:`CPO_STRB_W],
+        s_axi_wlast[w_source]
     };
 
     cpo_axi_slice #(
@@ -278,7 +290,7 @@ module cpo_axi_mux (
     // see a W beat ahead of its address.
     assign aw_shown = m_axi_awvalid && !aw_waiting_reg;
     assign w_done = m_axi_wvalid && m_axi_wready && m_axi_wlast;
-    assign w_out_open = (aw_ahead_reg != {AHEAD_W{1'b0}});
+    assign w_out_open = (aw_ahead_reg != {AHEAD_W{1'b0}}) || aw_shown;
     assign m_axi_wvalid = w_out_valid && w_out_open;
 
     always @(posedge clk) begin
