@@ -26,6 +26,7 @@ module cpo_ckpt #(
     input wire ckpt_restore,
     output wire ckpt_restore_done,
     input wire rb_start,
+    input wire ckpt_abort,
     output wire retry_exceeded,
     input wire img_we,
     // The image index never reaches the top bit, which only counts 512 words.
@@ -146,6 +147,7 @@ module cpo_ckpt #(
     wire idle_full;
     wire trigger;
     wire trigger_open;
+    wire cancel;
     wire commit_now;
 
     wire [1:0] buf_in_valid;
@@ -185,10 +187,11 @@ module cpo_ckpt #(
         end
     end
 
-    // Commit the cycle after a match unless a rollback starts then
+    // Commit the cycle after a match unless a rollback or fault starts then
     // The sequencer can still roll back on a comparator mismatch flagged with ckpt_done,
     // and its rb_start pulse the next cycle must find the epoch and image unchanged.
-    assign commit_now   = commit_wait_reg && !rb_start;
+    assign cancel = rb_start || ckpt_abort;
+    assign commit_now = commit_wait_reg && !cancel;
     assign interval_hit = (interval_count_reg >= cfg_interval);
 
     always @* begin
@@ -407,7 +410,7 @@ module cpo_ckpt #(
             end
 
             STATE_COMPARE: begin
-                if (rb_start) begin
+                if (cancel) begin
                     // Abandon the compare without a result and let outstanding reads drain
                     state_next = STATE_SETTLE;
                     issue_open_next = 2'b00;
@@ -492,7 +495,7 @@ module cpo_ckpt #(
             done_reg <= done_next;
             match_reg <= match_next;
             fail_word_reg <= fail_word_next;
-            commit_wait_reg <= done_reg && match_reg && !rb_start;
+            commit_wait_reg <= done_reg && match_reg && !cancel;
             read_index_reg <= read_index_next;
             read_open_reg <= read_open_next;
             out_valid_reg <= out_valid_next;

@@ -220,6 +220,7 @@ module cpo_pair #(
     wire ckpt_restore;
     wire ckpt_restore_done;
     wire rb_start;
+    wire ckpt_abort;
     wire retry_exceeded;
     wire epoch_commit;
 
@@ -390,6 +391,7 @@ module cpo_pair #(
         .ckpt_restore(ckpt_restore),
         .ckpt_restore_done(ckpt_restore_done),
         .rb_start(rb_start),
+        .ckpt_abort(ckpt_abort),
         .retry_exceeded(retry_exceeded),
         .gate_empty(gate_empty),
         .gate_write_error(gate_write_error),
@@ -624,6 +626,7 @@ module cpo_pair #(
         .ckpt_restore(ckpt_restore),
         .ckpt_restore_done(ckpt_restore_done),
         .rb_start(rb_start),
+        .ckpt_abort(ckpt_abort),
         .retry_exceeded(retry_exceeded),
         .img_we(img_we),
         .img_addr(img_addr),

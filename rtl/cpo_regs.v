@@ -106,6 +106,7 @@ module cpo_regs (
     localparam [`CPO_TMO_LOG_W-1:0] TMO_MAX = `CPO_TMO_LOG_MAX;
     localparam [DATA_W-1:0] IDLE_MIN = `CPO_IDLE_LOG_MIN;
     localparam [DATA_W-1:0] IDLE_MAX = `CPO_IDLE_LOG_MAX;
+    localparam [DATA_W-1:0] CLEAR_VALUE = 32'd1;
 
     // Transfer state
     reg decoded_reg;
@@ -189,6 +190,7 @@ module cpo_regs (
                 (pwdata[3*TMO_FIELD_STRIDE+:`CPO_TMO_LOG_W] >= TMO_MIN) &&
                 (pwdata[3*TMO_FIELD_STRIDE+:`CPO_TMO_LOG_W] <= TMO_MAX);
             `CPO_REG_IDLE: value_ok = (pwdata >= IDLE_MIN) && (pwdata <= IDLE_MAX);
+            `CPO_REG_FAULT_CLEAR: value_ok = (pwdata == CLEAR_VALUE);
             default: value_ok = 1'b1;
         endcase
     end

@@ -52,6 +52,7 @@ module cpo_seq (
     output wire ckpt_restore,
     input wire ckpt_restore_done,
     output wire rb_start,
+    output wire ckpt_abort,
     input wire retry_exceeded,
 
     // Gate and log status
@@ -139,6 +140,8 @@ module cpo_seq (
     reg ckpt_restore_next;
     reg rb_start_reg;
     reg rb_start_next;
+    reg ckpt_abort_reg;
+    reg ckpt_abort_next;
     reg retry_check_reg;
     reg [DETAIL_W-1:0] rb_detail_reg;
     reg [DETAIL_W-1:0] rb_detail_next;
@@ -261,17 +264,20 @@ module cpo_seq (
         fault_now = 1'b0;
         fault_cause_now = `CPO_CAUSE_NONE;
         fault_detail_now = phase_detail;
-        if (phase_reg != `CPO_PH_FAULT) begin
-            if (cmp_selftest_fail) begin
-                fault_now = 1'b1;
-                fault_cause_now = `CPO_CAUSE_SELFTEST;
-            end else if (gate_write_error) begin
-                fault_now = 1'b1;
-                fault_cause_now = `CPO_CAUSE_WRITE_ERROR;
-            end else if (log_fault) begin
-                fault_now = 1'b1;
-                fault_cause_now = log_fault_cause;
-            end else if ((phase_reg == `CPO_PH_EN_COPY) && align_own_done && align_fail) begin
+
+        // Count unit faults in fault mode too, because the gate keeps draining there. Such a
+        // fault wins over a clear in the same cycle, so its record leaves the pair in fault.
+        if (cmp_selftest_fail) begin
+            fault_now = 1'b1;
+            fault_cause_now = `CPO_CAUSE_SELFTEST;
+        end else if (gate_write_error) begin
+            fault_now = 1'b1;
+            fault_cause_now = `CPO_CAUSE_WRITE_ERROR;
+        end else if (log_fault) begin
+            fault_now = 1'b1;
+            fault_cause_now = log_fault_cause;
+        end else if (phase_reg != `CPO_PH_FAULT) begin
+            if ((phase_reg == `CPO_PH_EN_COPY) && align_own_done && align_fail) begin
                 fault_now = 1'b1;
                 fault_cause_now = `CPO_CAUSE_ENTRY_VERIFY;
                 fault_detail_now = {{(DETAIL_W - `CPO_IMG_W) {1'b0}}, align_fail_word};
@@ -344,6 +350,7 @@ module cpo_seq (
         ckpt_start_next = 1'b0;
         ckpt_restore_next = 1'b0;
         rb_start_next = 1'b0;
+        ckpt_abort_next = 1'b0;
         rb_detail_next = rb_detail_reg;
         cfg_load_next = 1'b0;
         ev_ckpt_next = 1'b0;
@@ -358,6 +365,7 @@ module cpo_seq (
             // Enter fault and hold both cores drained. Lock stays up for this one cycle so
             // the gate sees the discard while it still owns an open epoch.
             phase_next = `CPO_PH_FAULT;
+            lock_active_next = lock_active_reg && (phase_reg != `CPO_PH_FAULT);
             mode_next = `CPO_MODE_FAULT;
             exit_active_next = 1'b0;
             gate_wait_next = 1'b0;
@@ -373,7 +381,7 @@ module cpo_seq (
             freeze_next = 1'b1;
             align_cancel = 1'b1;
             // Cancel a commit that the checkpoint unit still has pending
-            rb_start_next = (phase_reg == `CPO_PH_CK_COMPARE);
+            ckpt_abort_next = (phase_reg == `CPO_PH_CK_COMPARE);
             fault_event_next = 1'b1;
             fault_cause_next = fault_cause_now;
             fault_detail_next = fault_detail_now;
@@ -643,6 +651,7 @@ module cpo_seq (
             ckpt_start_reg <= 1'b0;
             ckpt_restore_reg <= 1'b0;
             rb_start_reg <= 1'b0;
+            ckpt_abort_reg <= 1'b0;
             retry_check_reg <= 1'b0;
             rb_detail_reg <= {DETAIL_W{1'b0}};
             cfg_load_reg <= 1'b0;
@@ -682,6 +691,7 @@ module cpo_seq (
             ckpt_start_reg <= ckpt_start_next;
             ckpt_restore_reg <= ckpt_restore_next;
             rb_start_reg <= rb_start_next;
+            ckpt_abort_reg <= ckpt_abort_next;
             retry_check_reg <= rb_start_reg;
             rb_detail_reg <= rb_detail_next;
             cfg_load_reg <= cfg_load_next;
@@ -713,6 +723,7 @@ module cpo_seq (
     assign ckpt_start = ckpt_start_reg;
     assign ckpt_restore = ckpt_restore_reg;
     assign rb_start = rb_start_reg;
+    assign ckpt_abort = ckpt_abort_reg;
     assign cfg_load = cfg_load_reg;
     assign st_mode = mode_reg;
     assign st_phase = phase_reg;

@@ -16,6 +16,7 @@ module cpo_ckpt_sva (
     input logic ckpt_restore,
     input logic ckpt_restore_done,
     input logic rb_start,
+    input logic ckpt_abort,
     input logic retry_exceeded,
     input logic img_we,
     input logic compare_write,
@@ -59,7 +60,7 @@ module cpo_ckpt_sva (
         end else begin
             if (ckpt_start) begin
                 compare_open <= 1'b1;
-            end else if (ckpt_done || rb_start) begin
+            end else if (ckpt_done || rb_start || ckpt_abort) begin
                 compare_open <= 1'b0;
             end
             if (ckpt_restore) begin
@@ -76,7 +77,7 @@ module cpo_ckpt_sva (
             match_seen  <= 1'b0;
             active_seen <= 1'b0;
         end else begin
-            match_seen  <= ckpt_done && ckpt_match && !rb_start;
+            match_seen  <= ckpt_done && ckpt_match && !rb_start && !ckpt_abort;
             active_seen <= active_reg;
         end
     end
@@ -115,10 +116,16 @@ module cpo_ckpt_sva (
     assert property (epoch_commit |-> match_seen);
 
     a_commit_taken :
-    assert property (match_seen && !rb_start |-> epoch_commit);
+    assert property (match_seen && !rb_start && !ckpt_abort |-> epoch_commit);
 
     a_no_commit_in_rollback :
     assert property (rb_start |-> !epoch_commit);
+
+    a_no_commit_in_abort :
+    assert property (ckpt_abort |-> !epoch_commit);
+
+    a_abort_not_rollback :
+    assert property (ckpt_abort |-> !rb_start);
 
     a_flip_on_commit :
     assert property ((active_reg != active_seen) && !$past(img_we) |-> $past(epoch_commit));
@@ -200,6 +207,9 @@ module cpo_ckpt_sva (
     c_commit_cancel :
     cover property (match_seen && rb_start);
 
+    c_compare_fault :
+    cover property (ckpt_abort && compare_open);
+
     c_restore_latched :
     cover property (ckpt_restore && (state_reg != STATE_IDLE));
 
@@ -219,6 +229,7 @@ bind cpo_ckpt cpo_ckpt_sva u_ckpt_sva (
     .ckpt_restore(ckpt_restore),
     .ckpt_restore_done(ckpt_restore_done),
     .rb_start(rb_start),
+    .ckpt_abort(ckpt_abort),
     .retry_exceeded(retry_exceeded),
     .img_we(img_we),
     .compare_write(compare_write),

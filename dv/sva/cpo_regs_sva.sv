@@ -8,6 +8,7 @@ module cpo_regs_sva (
     input logic s_apb_psel,
     input logic s_apb_penable,
     input logic s_apb_pwrite,
+    input logic [`CPO_APB_DATA_W-1:0] s_apb_pwdata,
     input logic s_apb_pready,
     input logic s_apb_pslverr,
     input logic [2*`CPO_SKEW_W-1:0] cfg_skew,
@@ -84,7 +85,7 @@ module cpo_regs_sva (
 
         a_clear_in_fault :
         assert property ( fault_clear[pair] |-> access && s_apb_pwrite && !s_apb_pslverr &&
-            st_mode[pair*`CPO_MODE_W+:`CPO_MODE_W] == `CPO_MODE_FAULT);
+            (s_apb_pwdata == 32'd1) && st_mode[pair*`CPO_MODE_W+:`CPO_MODE_W] == `CPO_MODE_FAULT);
 
         a_clear_pulse :
         assert property (fault_clear[pair] |=> !fault_clear[pair]);
@@ -153,6 +154,7 @@ bind cpo_regs cpo_regs_sva u_regs_sva (
     .s_apb_psel(s_apb_psel),
     .s_apb_penable(s_apb_penable),
     .s_apb_pwrite(s_apb_pwrite),
+    .s_apb_pwdata(s_apb_pwdata),
     .s_apb_pready(s_apb_pready),
     .s_apb_pslverr(s_apb_pslverr),
     .cfg_skew(cfg_skew),

@@ -28,6 +28,7 @@ module cpo_seq_sva (
     input logic ckpt_start,
     input logic ckpt_restore,
     input logic rb_start,
+    input logic ckpt_abort,
     input logic log_replaying,
     input logic [`CPO_MODE_W-1:0] st_mode,
     input logic [`CPO_PH_W-1:0] st_phase,
@@ -100,6 +101,8 @@ module cpo_seq_sva (
     assert property (ckpt_restore |=> !ckpt_restore);
     a_pulse_rb_start :
     assert property (rb_start |=> !rb_start);
+    a_pulse_ckpt_abort :
+    assert property (ckpt_abort |=> !ckpt_abort);
     a_pulse_cfg_load :
     assert property (cfg_load |=> !cfg_load);
     a_pulse_ev_ckpt :
@@ -177,6 +180,9 @@ module cpo_seq_sva (
     assert property (
         rb_start |-> ev_rollback && gate_discard && chk_cut && !cmp_enable && !rep_record &&
         drain_req_p && drain_req_c);
+
+    a_abort_in_fault :
+    assert property (ckpt_abort |-> (st_phase == `CPO_PH_FAULT) && $past(compare_phase) && !rb_start);
 
     a_fault_event_cause :
     assert property (
@@ -258,6 +264,7 @@ bind cpo_seq cpo_seq_sva u_seq_sva (
     .ckpt_start(ckpt_start),
     .ckpt_restore(ckpt_restore),
     .rb_start(rb_start),
+    .ckpt_abort(ckpt_abort),
     .log_replaying(log_replaying),
     .st_mode(st_mode),
     .st_phase(st_phase),
