@@ -46,6 +46,7 @@ module cpo_gate_dev (
     reg [A_W-1:0] data_reg;
     reg discarding_reg;
     reg parity_reg;
+    reg presented_reg;
     wire overtaken;
     wire release_ok;
 
@@ -55,11 +56,13 @@ module cpo_gate_dev (
     // Hold until the comparator could have flagged the request
     assign release_ok = valid_reg && (hold_reg == {HOLD_W{1'b0}}) && log_room && writes_clear &&
         !overtaken;
-    assign ar_valid = valid_reg && (release_ok || issue_locked);
+    // Keep a presented read up until it is taken, even when a new write ends writes_clear,
+    // because the arbiter may be held on another source meanwhile.
+    assign ar_valid = valid_reg && (release_ok || issue_locked || presented_reg);
     assign ar_data = data_reg;
 
     // Answer a held read that a rollback overtook
-    assign answer = valid_reg && overtaken && !issue_locked && !answer_busy;
+    assign answer = valid_reg && overtaken && !issue_locked && !presented_reg && !answer_busy;
     assign answer_id = data_reg[A_ID_LSB+:`CPO_FID_W];
     assign answer_len = data_reg[A_LEN_LSB+:`CPO_LEN_W];
 
@@ -68,11 +71,14 @@ module cpo_gate_dev (
     always @(posedge clk) begin
         if (!rst_n) begin
             valid_reg <= 1'b0;
-            hold_reg  <= {HOLD_W{1'b0}};
+            hold_reg <= {HOLD_W{1'b0}};
+            presented_reg <= 1'b0;
         end else if (load) begin
             valid_reg <= 1'b1;
-            hold_reg  <= lock_active ? {1'b0, cfg_skew} + FLAG_LATENCY : {HOLD_W{1'b0}};
+            hold_reg <= lock_active ? {1'b0, cfg_skew} + FLAG_LATENCY : {HOLD_W{1'b0}};
+            presented_reg <= 1'b0;
         end else begin
+            presented_reg <= ar_valid && !ar_ready;
             if (hold_reg != {HOLD_W{1'b0}}) begin
                 hold_reg <= hold_reg - 1'b1;
             end
