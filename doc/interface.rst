@@ -657,7 +657,10 @@ Exit
 An exit runs when a request for SPLIT is taken in lock mode. It first runs a
 checkpoint, and a mismatch there rolls back and then repeats the checkpoint.
 After the commit the cores stay drained and the pair does not pass through
-``CPO_PH_CK_RELEASE``. The checker is flushed directly. Both control words are
+``CPO_PH_CK_RELEASE``. The checker is cut off the delay line, the responder
+answers every request it still has outstanding (as in a rollback, because the
+primary's held device read may answer only after the commit), and the checker
+is flushed directly. Both control words are
 cleared and the checker's PC (word 0) is written with the BOOT address taken
 when the exit started. Both cores are released in the same cycle, unskewed,
 and the pair is in split mode with its own interrupt levels to each core.

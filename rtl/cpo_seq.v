@@ -487,11 +487,14 @@ module cpo_seq (
                 `CPO_PH_CK_COMPARE: begin
                     if (ckpt_done && (exit_active_reg || exit_from_ckpt)) begin
                         // Take the checker off the delay line and flush it
+                        // The checker may still wait on a read that the primary's held device
+                        // load made, so the responder answers it as in a rollback.
                         phase_next = `CPO_PH_EX_FLUSH;
                         ev_ckpt_next = 1'b1;
                         cmp_enable_next = 1'b0;
                         rep_record_next = 1'b0;
                         chk_direct_next = 1'b1;
+                        chk_cut_next = 1'b1;
                         drain_req_c_next = 1'b1;
                         flush_req_c_next = 1'b1;
                     end else if (ckpt_done) begin
@@ -533,7 +536,7 @@ module cpo_seq (
                 end
 
                 `CPO_PH_EX_FLUSH: begin
-                    if (flush_req_c_reg && core_flush_ack[1]) begin
+                    if (flush_req_c_reg && core_flush_ack[1] && !chk_outstanding) begin
                         phase_next = `CPO_PH_EX_WRITE;
                         flush_req_c_next = 1'b0;
                         align_request = 1'b1;
@@ -549,6 +552,7 @@ module cpo_seq (
                         exit_active_next = 1'b0;
                         gate_wait_next = 1'b1;
                         lock_active_next = 1'b0;
+                        chk_cut_next = 1'b0;
                         freeze_next = 1'b0;
                         drain_req_p_next = 1'b0;
                         drain_req_c_next = 1'b0;
