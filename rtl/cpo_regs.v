@@ -137,6 +137,7 @@ module cpo_regs (
     reg [DATA_W-1:0] common_rdata;
     reg common_mapped;
     reg value_ok;
+    wire read_mapped;
     reg [DATA_W-1:0] rdata_next;
     reg static_error_next;
     integer index;
@@ -195,6 +196,8 @@ module cpo_regs (
         endcase
     end
 
+    assign read_mapped = (common_hit && common_mapped) || (|(pair_hit & pair_mapped));
+
     // Select read data and the static error
     always @(*) begin
         rdata_next = {DATA_W{1'b0}};
@@ -210,7 +213,8 @@ module cpo_regs (
                 rdata_next = pair_rdata[index*DATA_W+:DATA_W];
             end
         end
-        if (s_apb_pwrite || static_error_next) begin
+        // Clear the data of writes and unmapped reads, leaving the slower value checks out
+        if (s_apb_pwrite || !read_mapped) begin
             rdata_next = {DATA_W{1'b0}};
         end
     end
