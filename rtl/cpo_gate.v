@@ -333,12 +333,27 @@ module cpo_gate #(
         end
     end
 
+    // Keep the tail as a one-hot word too
+    // Allocation writes the tag of the line that this word selects, so no index decode sits
+    // between the merge decision and the 256 tag registers.
+    reg [LINES-1:0] tail_onehot_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            tail_onehot_reg <= {{(LINES - 1) {1'b0}}, 1'b1};
+        end else if (discard_now) begin
+            tail_onehot_reg <= {{(LINES - 1) {1'b0}}, 1'b1} << commit_reg[IDX_W-1:0];
+        end else if (alloc) begin
+            tail_onehot_reg <= {tail_onehot_reg[LINES-2:0], tail_onehot_reg[LINES-1]};
+        end
+    end
+
     // Track valid, open and tag per line
     genvar line;
     generate
         for (line = 0; line < LINES; line = line + 1) begin : g_line
             localparam [IDX_W-1:0] LINE_INDEX = line;
-            wire take = alloc && (tail_index == LINE_INDEX);
+            wire take = alloc && tail_onehot_reg[line];
             wire [IDX_W-1:0] from_head = LINE_INDEX - head_index;
             wire acked = {1'b0, from_head} < acked_count;
             wire release_line = free_go && (head_index == LINE_INDEX);

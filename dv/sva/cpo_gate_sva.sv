@@ -69,6 +69,7 @@ module cpo_gate_sva #(
     input logic [$clog2(LINES):0] head_reg,
     input logic [$clog2(LINES):0] commit_reg,
     input logic [$clog2(LINES):0] tail_reg,
+    input logic [LINES-1:0] tail_onehot_reg,
     input logic [$clog2(LINES):0] ack_ptr,
     input logic [LINES-1:0] line_valid_reg,
     input logic [LINES-1:0] line_open_reg,
@@ -302,6 +303,10 @@ module cpo_gate_sva #(
     c_ckpt_request :
     cover property (gate_ckpt_req && lock_active);
 
+    // Check the one-hot tail names the tail line
+    a_tail_onehot :
+    assert property (tail_onehot_reg == (LINES'(1) << tail_reg[$clog2(LINES)-1:0]));
+
 endmodule
 
 bind cpo_gate cpo_gate_sva #(
@@ -365,6 +370,7 @@ bind cpo_gate cpo_gate_sva #(
     .head_reg(head_reg),
     .commit_reg(commit_reg),
     .tail_reg(tail_reg),
+    .tail_onehot_reg(tail_onehot_reg),
     .ack_ptr(ack_ptr),
     .line_valid_reg(line_valid_reg),
     .line_open_reg(line_open_reg),
