@@ -256,11 +256,12 @@ module cpo_axi_mux (
     );
 
     // Pass W from the source at the head of the order queue
-    // With the queue empty, the source of the AW presented in this cycle is the head, so a
-    // burst that starts after an idle spell loses no cycle to the queue's register.
-    assign order_bypass = !order_valid && aw_new;
+    // With the queue empty, a primary AW presented in this cycle is the head, so a burst that
+    // starts after an idle spell loses no cycle to the queue's register. The bypass is kept to
+    // the primary, the only source in lock mode, so that the W data select stays a flop.
+    assign order_bypass = !order_valid && aw_new && !aw_source;
     assign w_head_valid = order_valid || order_bypass;
-    assign w_source = order_valid ? order_source : aw_source;
+    assign w_source = order_valid && order_source;
     assign w_valid = w_head_valid && s_axi_wvalid[w_source];
     assign w_fire = w_valid && w_ready;
     assign order_pop = order_valid && w_fire && s_axi_wlast[w_source];
