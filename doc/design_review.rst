@@ -22,7 +22,8 @@ and run at LINES = 256 and LINES = 8.
      - critical
      - A write merges only into the youngest line of all, and only while it is
        open.
-     - ``gate.merge_youngest``. Top-level test and proof not yet written.
+     - ``gate.merge_youngest``, ``forward_versions`` (this sequence at the top
+       level), and the formal task ``reads_deep`` (depth 11, outside CI).
    * - 2
      - X = 1 under ID 1, B from the gate, then X = 2 under ID 2. The fabric
        completes ID 2 first and X ends at 1. A device DATA and GO pair can
@@ -32,7 +33,8 @@ and run at LINES = 256 and LINES = 8.
        issues only after every older line has its B, and nothing younger until
        its own B.
      - ``gate.cross_id_order`` (fabric reorders IDs, final memory checked),
-       ``gate.device_write_order``.
+       ``gate.device_write_order``, and ``cross_id_order`` at the top level
+       (DATA and GO writes counted in order).
    * - 3
      - A device read is in flight when an interval checkpoint starts. Its R is
        logged in the closing epoch and freed at commit, so a rollback in the
@@ -44,8 +46,9 @@ and run at LINES = 256 and LINES = 8.
        the new epoch.
      - ``device_checkpoint`` (device reads held across checkpoints, counted)
        and ``device_replay`` (divergence in a later epoch, device pops checked
-       against committed loads by the reference model). The slow-device
-       variant is not yet written.
+       against committed loads by the reference model), and
+       ``slow_device_ckpt`` (a slow device read across an interval
+       checkpoint, then divergence, every pop counted).
    * - 4
      - A diverged checker issues an AR the primary never made and its flush
        never completes. The primary's last responses reach the checker after
@@ -56,8 +59,8 @@ and run at LINES = 256 and LINES = 8.
        answers its outstanding requests. The delay line clears at the flush
        request.
      - ``rollback_budget_64`` and ``rollback_budget_512`` (rollback time
-       measured against N + 64). A divergence where only one core issues a
-       request is not yet written.
+       measured against N + 64), ``rollback_checker_only`` and
+       ``rollback_primary_only``.
    * - 5
      - At skew 16 an interrupt reaches the checker 16 cycles after the
        primary. A state read in that window mismatches, and at retry limit 0
@@ -65,8 +68,8 @@ and run at LINES = 256 and LINES = 8.
      - major
      - Interrupt levels to both cores are frozen from the drain request until
        release.
-     - Not yet written (interrupts toggling during compare and verify at skew
-       16, retry limit 0).
+     - ``irq_toggle_skew16`` (interrupts toggling during checkpoint compares
+       and entry verifies at skew 16 and retry limit 0, no rollback).
    * - 6
      - Watermark 100 with two interleaved store streams: the open epoch holds
        192 lines and the store buffer cannot empty into the 64 free lines, so
@@ -75,7 +78,8 @@ and run at LINES = 256 and LINES = 8.
      - A drain discards un-retired work. The open limit is 176 lines with an
        80-line reserve, and an assertion checks the sum.
      - ``gate.watermark``, ``gate.open_limit`` (trigger points and full
-       stall). Top-level test at the maximum store rate not yet written.
+       stall), ``watermark_25`` and ``watermark_100`` (two store streams at
+       the maximum rate), ``full_gate_device_read``.
    * - 7
      - A store is open, a device read is held, and a younger normal miss waits
        behind it, so the drain hangs. Let past under the same ID, its R returns
@@ -92,29 +96,32 @@ and run at LINES = 256 and LINES = 8.
      - major
      - After an exit every access still goes through the gate until it is
        empty, and device reads wait for empty.
-     - ``gate.post_exit_drain``.
+     - ``gate.post_exit_drain``, ``doorbell_status`` (in lock and across an
+       exit, order checked at the device model).
    * - 9
      - An entry queued behind an exit waits for the gate to empty, about 976
        cycles over 2N + 64.
      - major
      - An entry does not wait. Its open epoch queues behind the committed
        lines.
-     - ``gate.post_exit_drain`` (re-entry while draining). Entry time at the
-       top not yet written.
+     - ``gate.post_exit_drain`` (re-entry while draining) and
+       ``exit_then_entry`` (entry overhead measured with 223 to 231 lines still
+       held, for N = 64, 256 and 512).
    * - 10
      - Single-beat stores that never merge need a line read every cycle, and a
        load matching k versions stalls the drain for k cycles.
      - major
      - Two banks by line index bit 0. The drain has priority and forwarding
        reads the other bank.
-     - ``gate.stream_forward`` (release rate measured at one beat a cycle).
+     - ``gate.stream_forward`` (release rate measured at one beat a cycle) and
+       ``stream_forward`` at the top level.
    * - 11
      - The self-test masks all of ``mismatch`` in its cycle, so a real
        difference on a ready bit or an ack in that cycle is lost.
      - major
      - Per-lane flags in stage 2. The self-test uses a lane idle on both sides
        and masks that lane alone.
-     - Not yet written (ready-bit mismatch in a self-test cycle).
+     - ``selftest_real_mismatch``.
    * - 12
      - A faulty device AR reaches the device before the comparator flags it,
        and the device state can't be rolled back.
@@ -122,38 +129,76 @@ and run at LINES = 256 and LINES = 8.
      - In lock mode a device read is held at least skew + 4 cycles after it is
        taken (the protocol model showed skew + 3 to be one cycle short). A
        rollback meanwhile answers it with zero data.
-     - ``gate.device_read_hold``, ``gate.discard_state``.
+     - ``gate.device_read_hold``, ``gate.discard_state`` and
+       ``review_device_addr_flip`` (a flipped device address at skew 16 pops
+       nothing and is recovered).
    * - 13
      - In split mode a drained core keeps an issued device load un-retired, so
        an entry copies a state that is waiting on a read.
      - major
      - With the control word bit 0 clear the core completes and retires the
        load before raising ``drain_ack``.
-     - Not yet written (core model rule, device read during an entry drain).
+     - ``review_entry_device_load`` (the load retires once, one pop).
    * - 14
      - After a rollback a checkpoint or a new interrupt level during replay
        changes the re-executed path, so logged reads go unused.
      - major
      - While replay entries remain, checkpoints and new interrupt levels are
        deferred.
-     - Not yet written.
+     - ``review_exit_after_rollback`` (an exit whose checkpoint mismatches, an
+       exit queued during a rollback, and an interrupt raised during it).
    * - 15
      - After an exit a new write from the released cores could pass the
        committed lines, and an exclusive could meet gated lines.
      - major
      - The gate takes no write until it is empty and every B is back. Reads are
        forwarded, device reads wait.
-     - ``gate.post_exit_drain``.
+     - ``gate.post_exit_drain`` and ``review_post_exit_writes`` (the device
+       read completes, exclusives meet the fabric's own monitor).
    * - 16
      - The fault-clear sequence did not say which PC each core restarts at.
      - minor
      - Both cores are flushed, both control words cleared, the primary starts
        at PBOOT and the checker at BOOT, released together in split mode.
-     - Not yet written.
+     - ``review_fault_clear_contexts``.
    * - 17
      - A lock-mode epoch with a few stores and no further retirement never
        reaches a trigger, so its writes never leave.
      - major
      - An idle checkpoint runs when the open epoch holds a line and nothing has
        retired for 2^IDLE cycles.
-     - Not yet written.
+     - ``review_wfi_idle``.
+   * - 18
+     - Port readies were formed from ``rst_n`` and, through the port
+       multiplexer, from the payload offered in the same cycle, so one path ran
+       from the replicator's slice through the mux and the gate and back.
+     - major
+     - Every unit opens its ports from a reset flop (ports accept from cycle
+       1), the mux registers all five channels, and the gate decides a refusal
+       from its registered beat.
+     - ``reset_traffic``, ``reset_regs``, ``gate.reset_traffic``, the formal
+       task ``reset``, and ``make synth`` (no failing path from ``rst_n`` or
+       across a unit boundary).
+   * - 19
+     - The gate converted WATERMARK in the cycle of the entry's load pulse,
+       while the register file's active copy still held the old value, so
+       every entry used the previous setting.
+     - major
+     - The gate converts one cycle after the load.
+     - ``watermark_25``, ``watermark_100`` and the gate testbench, which now
+       changes the setting only after the load as the register file does.
+   * - 20
+     - An exit whose checkpoint commits while the primary's device read is
+       held leaves the checker's copy of the read unanswered, so the checker's
+       exit flush never completes.
+     - major
+     - The exit cuts the checker off the delay line and the responder answers
+       its outstanding requests before the flush ends.
+     - ``review_exit_device_hold``.
+   * - 21
+     - A W beat offered with its AW after a checkpoint release waited a cycle
+       in the port multiplexer's order queue, so an epoch change cost a cycle
+       at the primary's port.
+     - major
+     - The order queue is bypassed while it is empty.
+     - ``stream_skew1``, ``stream_skew16``, ``stream_forward``.
