@@ -131,31 +131,33 @@ words). A run takes about a minute and a half on two cores.
 ===========  =========  =======  ======  ======  ========  ==============
 Unit         Instances  Cells    Flops   Macros  Area um2  Worst slack ps
 ===========  =========  =======  ======  ======  ========  ==============
-cpo_align    2          11,387   3,070   0       1,647.9   614.8
-cpo_axi_mux  2          6,102    1,776   0       926.4     307.4
-cpo_ckpt     2          10,280   2,668   8       6,995.6   647.5
-cpo_cmp      2          1,530    144     0       217.5     666.4
-cpo_gate     2          170,732  37,346  40      34,733.6  -0.3
-cpo_log      2          21,716   5,364   0       3,090.3   198.5
-cpo_regs     1          5,314    1,268   0       740.7     -259.5
-cpo_rep      2          85,704   18,640  16      13,151.5  289.4
-cpo_seq      2          1,171    214     0       149.9     659.4
-cpo_sync     1          81       32      0       13.0      2,095.6
-cpo_top      1          10       0       0       0.9       860.4
-Total        19         314,027  70,522  64      61,667.3  -259.5
+cpo_align    2          11,385   3,070   0       1,647.8   619.6
+cpo_axi_mux  2          6,124    1,776   0       927.5     282.2
+cpo_ckpt     2          10,248   2,668   8       6,989.2   764.6
+cpo_cmp      2          1,508    144     0       216.8     763.4
+cpo_gate     2          173,756  37,862  40      35,072.4  87.2
+cpo_log      2          21,682   5,364   0       3,087.4   259.3
+cpo_regs     1          5,363    1,268   0       742.0     69.9
+cpo_rep      2          85,646   18,640  16      13,151.1  265.2
+cpo_seq      2          1,202    216     0       152.2     582.4
+cpo_sync     1          81       32      0       12.9      2,094.0
+cpo_top      1          8        0       0       0.6       917.7
+Total        19         317,003  71,040  64      61,999.9  69.9
 ===========  =========  =======  ======  ======  ========  ==============
 
-The netlist misses the clock by 259.5 ps on 110 endpoints (total negative slack -5,439.8 ps),
-and the layout estimate misses it by 21.0 ps. Two groups of paths fail:
+The netlist meets the clock with a worst slack of 69.9 ps over 79,488 timed endpoints. The
+layout estimate misses it by 21.0 ps, so the clock is not yet shown to hold after layout, which
+has not been run. The ten worst paths run from the APB select (``s_apb_psel``) into the refused
+request counters of ``cpo_regs`` (69.9 to 111.5 ps) and from the gate's head pointer into the
+forwarding unit's line pick (``u_fwd.pick_index_reg``, 87.2 to 115.0 ps).
 
-* 32 endpoints in ``cpo_regs``, worst -259.5 ps. They start at the APB address
-  (``s_apb_paddr``), decode the register and its static error, and end at the read data
-  register (``rdata_reg``), which the error check can clear.
-* 78 endpoints in ``cpo_gate``, worst -0.3 ps. They start and end in the gate's AW port slice
-  (``u_aw_slice.m_data_reg``), through the gate's own acceptance of the AW it holds.
+Two changes closed the paths of the previous run, which missed by 259.5 ps. The register file
+clears its read data by the address decode alone, so the range checks of written values no
+longer sit on the read path. The gate selects the tag register of an allocated line from a
+one-hot copy of the tail pointer, so no index decode sits between the merge decision and the
+256 tag registers.
 
-No failing path crosses a unit border. The macros are 8 ``fakeram_256x64``, 40
-``fakeregfile_128x64`` and 16 ``fakeregfile_32x46``.
+The macros are 8 ``fakeram_256x64``, 40 ``fakeregfile_128x64`` and 16 ``fakeregfile_32x46``.
 
 Layout settings
 ---------------
