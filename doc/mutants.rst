@@ -80,24 +80,74 @@ Both jobs finish with the ``abc pdr`` engine, which gives an unbounded proof. To
 the proofs depend on the wrapper, each job was also run by hand with the wrapper's
 register reset high, and both then failed.
 
-Waiver
-------
+Rows 5 and 22 are proved on ``cpo_gate_fwd`` built with 8 lines:
+
+* Row 5, ``m5.eqy``: ``job_ready_reg`` resets to ones. Reset also clears
+  ``job_valid_reg``, allocation clears the ready bit again, and a ready bit only
+  counts through ``own``, which needs the valid bit. The ready and valid bits and the
+  owner match are left unmatched, so they sit in one partition and the proof can
+  carry that rule forward from reset. Ten partitions need ``abc pdr`` after
+  induction, the longest (``own_data``) about 4 minutes. As a check, the job was run
+  by hand, before its data partitions were merged, on a copy that also sets the
+  ready bit at allocation, and ``m_axi_rready`` and ``out_valid`` then failed.
+* Row 22, ``m22.eqy``: the free-job default differs only while every job is busy.
+  The read pipeline allocates a job only while ``job_free`` is high, which the bound
+  assertion ``a_alloc_free`` checks in simulation, and the wrapper
+  ``cpo_gate_fwd_env.v`` gates ``job_alloc`` with ``job_free`` in the same way. The
+  proof holds under that rule only.
+
+Both jobs merge the per-bit partitions of the job data, the byte valids and the
+per-ID read counters, so ``m5.eqy`` has 392 partitions and ``m22.eqy`` has 1,338.
+Run side by side, they took 3 min 49 s and 6 min 0 s. Without the merge,
+``m22.eqy`` ran past the runner's 15-minute limit.
+
+eqy compares a bit only where the unchanged copy is defined. Registers start
+undefined, so each of these proofs covers every run from its first reset and says
+nothing about the cycles before it.
+
+Row 28 is not proved. With ``pass_reg`` reset low, ``cpo_gate`` spends the first
+cycle after reset in buffered mode and then follows the unchanged copy. Every port
+is closed in that cycle, so by inspection no valid, ready or response differs, but
+the AW and W payload outputs select the drain's registers instead of the input
+slices'. Neither
+is reset, so after a reset in mid-traffic the payload seen while ``m_axi_awvalid``
+and ``m_axi_wvalid`` are low differs between the copies. The copies are equal only
+with the payload compared under its valid, which no job here does.
+
+Waivers
+-------
 
 Row 13 changes the credit check of ``cpo_align`` from ``<`` to ``<=`` against the
 limit of 8. Both cores hold ``st_ready`` high while drained and answer every state
 read within 4 cycles, so reads in flight plus buffered words never exceed 6, and
 the two checks never differ in the block. The unit alone would differ, so no
-equivalence proof was made, and the row is waived. This is the one waiver in the
-table.
+equivalence proof was made, and the row is waived.
+
+Row 18 runs the owner loop of ``cpo_gate_fwd`` one pass past its four jobs. The
+extra pass reads ``own[4]``, one bit past the vector. The simulator drops the write
+to that bit and never reads it as true, so ``own_data`` and ``own_bytes`` are
+unchanged and no simulation of the RTL can see the fault. Synthesis treats the bit
+as undefined, so a netlist of the copy can differ. ``m18.eqy`` compares the two
+copies and is expected to fail, but it was not run for this table. Neither
+Verilator ``-Wall`` nor slang flags the index. The row is waived, and it is the
+second and last waiver the table allows.
 
 Results
 -------
 
-Every row was run once with ``--all`` and two jobs on this design. Rows 5, 18, 22
-and 28 belong to the gate and still survive. Every other row is killed, proved
-equal or waived. ``make mutants JOBS=2`` ran its 24 rows and 12 baseline tests in
-6 min 12 s on a shared 8-core machine, with 11 min 45 s of CPU time, which is
-about 3 minutes on four jobs. It was not run on four jobs.
+``make mutants JOBS=2`` ran 27 rows of eleven units and 13 baseline tests in
+11 min 58 s on a shared 8-core machine, with 24 min of CPU time. The proofs of rows
+22 and 5 took 7 min 4 s and 4 min 56 s of it. The run failed. The baseline test
+``reset_regs`` fails on the unchanged design, because the testbench expects
+``m_axi_bready`` high in the first cycle after reset and the block holds it low in
+that cycle, so rows 7 and 16 count as failures. Their results below come from an
+earlier run, and both must be run again once ``reset_regs`` passes. The other 25
+rows passed: 19 killed, 4 proved equal and 2 waived.
+
+Rows 19, 28 and 30 of ``cpo_gate`` were run with ``--all --only 19,28,30``. Rows 19
+and 30 are killed and row 28 survives, so ``cpo_gate`` stays out of
+``dv/mutants/enabled.txt``. Both waivers are used, so row 28 needs a new test or a
+proof.
 
 ==  =====================  =======  ============  ===================================
 ID  Unit                   Class    Result        Test or proof
@@ -106,7 +156,7 @@ ID  Unit                   Class    Result        Test or proof
 2   ``cpo_gate_drain``     control  killed        ``cross_id_order_8`` (gate unit)
 3   ``cpo_seq``            control  killed        ``lock_entry_exit``
 4   ``cpo_ckpt``           control  killed        ``rollback_recover``
-5   ``cpo_gate_fwd``       control  survived      ``forward_versions_8`` (gate unit)
+5   ``cpo_gate_fwd``       control  proved equal  ``m5.eqy``
 6   ``cpo_seq``            control  killed        ``drain_timeout``
 7   ``cpo_regs``           control  killed        ``reset_regs``
 8   ``cpo_align``          control  killed        ``lock_entry_exit``
@@ -119,11 +169,11 @@ ID  Unit                   Class    Result        Test or proof
 15  ``cpo_align``          control  killed        ``lock_entry_exit``
 16  ``cpo_regs``           data     killed        ``reset_regs``
 17  ``cpo_chk_responder``  data     killed        ``rollback_recover``
-18  ``cpo_gate_fwd``       data     survived      ``forward_versions_8`` (gate unit)
+18  ``cpo_gate_fwd``       data     waived        ``forward_versions_8`` (gate unit)
 19  ``cpo_gate``           data     killed        ``refusals_8`` (gate unit)
 20  ``cpo_delay_line``     data     proved equal  ``delay_line_reset.eqy``
 21  ``cpo_ckpt``           data     killed        ``rollback_recover``
-22  ``cpo_gate_fwd``       data     survived      ``forward_versions_8`` (gate unit)
+22  ``cpo_gate_fwd``       data     proved equal  ``m22.eqy``
 23  ``cpo_delay_line``     data     killed        ``lock_skew2``
 24  ``cpo_cmp``            data     killed        ``mismatch_lanes``
 25  ``cpo_chk_responder``  data     killed        ``rollback_recover``
