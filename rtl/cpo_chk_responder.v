@@ -391,8 +391,10 @@ module cpo_chk_responder #(
     assign r_offer_hot = cut ? select_hot_reg : ({{(IDS - 1) {1'b0}}, 1'b1} << line_r_id);
 
     // Count the beat against that burst
-    // A delay-line RLAST also ends the burst, because the checker takes it as the end.
-    assign entry_final = entry_offer & (entry_last | {READS{~cut & line_r_last}});
+    // Beats from the delay line end a burst at RLAST alone, as the checker ends it. A diverged
+    // checker that missed a beat takes the next burst's beats as the rest of the old one, and
+    // a count would close the old burst early and lose the new one.
+    assign entry_final = entry_offer & (cut ? entry_last : {READS{line_r_last}});
     assign r_take_final = |entry_final;
     assign r_offer_closes = |(entry_final & ~entry_next);
     assign r_offer_moves = |(entry_final & entry_next);
@@ -558,7 +560,7 @@ module cpo_chk_responder #(
                     owner_reg <= ar_id;
                     len_reg   <= ar_len;
                     last_reg  <= (ar_len == {LEN_W{1'b0}});
-                end else if (take_here && !entry_final[entry]) begin
+                end else if (take_here && !entry_final[entry] && !last_reg) begin
                     len_reg  <= len_reg - 1'b1;
                     last_reg <= (len_reg == {{(LEN_W - 1) {1'b0}}, 1'b1});
                 end

@@ -107,10 +107,11 @@ module cpo_chk_responder_sva #(
                     read_beats[resp_rid] <= read_beats[resp_rid] + 1;
                 end
             end else if (line_r_fire && read_lengths[line_r_id].size() > 0) begin
-                if (line_r_last || read_beats[line_r_id] == read_lengths[line_r_id][0]) begin
+                // Beats from the delay line end a burst at RLAST alone, as the checker ends it
+                if (line_r_last) begin
                     void'(read_lengths[line_r_id].pop_front());
                     read_beats[line_r_id] <= 0;
-                end else begin
+                end else if (read_beats[line_r_id] < read_lengths[line_r_id][0]) begin
                     read_beats[line_r_id] <= read_beats[line_r_id] + 1;
                 end
             end
