@@ -302,9 +302,9 @@ module cpo_axi_mux_sva (
     a_ar_ready_one_hot :
     assert property (s_axi_arready != 2'b11);
 
-    // Check W follows the AW order
+    // Check W follows the AW order, leaving no earlier than its AW is first shown
     a_w_has_order :
-    assert property (w_fire |-> w_order_queue.size() != 0);
+    assert property (w_fire |-> w_order_queue.size() != 0 || aw_first);
 
     a_w_order :
     assert property ( w_fire |-> w_model_queue.size() != 0 && w_source_queue.size() != 0 &&
