@@ -212,15 +212,17 @@ task automatic stream_measure(input integer window, input integer watermark_line
     stream_reset();
     stream_watch = 1'b1;
 
-    // Hold the fabric from a commit until the next checkpoint starts, so that the next commit
-    // comes while the drain still runs. Cycles in which the fabric is not ready do not count.
+    // Hold the fabric's write channels from a commit until the next checkpoint starts, so that
+    // the next commit comes while the drain still runs. Reads stay open, because a load that
+    // waits on a held read stops the core before the open epoch reaches the watermark.
+    // Cycles in which the fabric is not ready do not count.
     while (pair_slot[0].ref_model.commits == commits_before && stream_cycles < window / 2)
       @(posedge clk);
-    note("holding the fabric until the next checkpoint starts");
-    pair_slot[0].mem.ready_permille = 10'd0;
+    note("holding the fabric's writes until the next checkpoint starts");
+    pair_slot[0].mem.write_stall = 1'b1;
     hold_start = cycle;
     while (!core_drain_req[0] && cycle - hold_start < 1500) @(posedge clk);
-    pair_slot[0].mem.ready_permille = 10'd1000;
+    pair_slot[0].mem.write_stall = 1'b0;
     $sformat(text, "fabric ready again after %0d cycles, open lines at most %0d so far",
              cycle - hold_start, stream_open_max);
     note(text);
