@@ -219,63 +219,53 @@ The sequencer tasks are full proofs and have no depth.
 Results
 -------
 
-The CI run was measured with ``make formal FORMAL_JOBS=2`` on a host with 8
-hardware threads that other jobs shared at the same time (load average
-about 14), so the wall-clock times are pessimistic. CPU time is the solver's
-and the frontend's process time.
+The CI set was last run with ``make formal FORMAL_JOBS=3`` on a host with 8
+hardware threads that other builds shared at the same time, on the RTL that
+opens every port from a reset flop. Every task passed. The wall-clock time of
+each task is below, and the whole target took about 4 minutes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 18 18 12 12 24
+   :widths: 16 18 30 12 24
 
    * - Task
      - Engine
      - Depth
      - Wall time
-     - CPU time
      - Result
    * - ``phase_time``
      - smtbmc Yices
      - full proof (4-induction)
      - 1 s
-     - 1 s
      - pass
    * - ``phase_count``
      - abc pdr
      - full proof, retry limit 0 to 3
-     - 56 s
-     - 42 s
+     - 40 s
      - pass
    * - ``lines``
      - smtbmc Bitwuzla
      - 16
-     - 396 s
-     - 208 s
+     - 179 s
      - pass to the depth
    * - ``writes``
      - smtbmc Bitwuzla
      - 7
-     - 204 s
-     - 103 s
+     - 50 s
      - pass to the depth
    * - ``reads``
      - smtbmc Bitwuzla
      - 9
-     - 196 s
-     - 110 s
+     - 63 s
      - pass to the depth
    * - ``reset``
      - smtbmc Bitwuzla
      - 6
-     - 37 s
-     - 24 s
-     - fail at step 1, case 1
+     - 30 s
+     - pass to the depth
 
-The whole target took 7 min 35 s of wall-clock time and 8 min 5 s of CPU
-time. It fails on the current RTL because of ``reset``. A second run with
-``FORMAL_JOBS=1``, at a load average of about 7, gave the same six results,
-and its tasks took 454 s in all (``lines`` 166 s, ``writes`` 85 s, ``reads``
-91 s, ``phase_count`` 86 s, ``reset`` 25 s, ``phase_time`` 1 s).
+An earlier run on the RTL before that change found the case below in
+``reset`` and passed the other five tasks.
 
 ``make formal-deep`` was run task by task, with two tasks at a time, on the
 same host. The run time of PDR varies from run to run: an earlier run of
@@ -339,7 +329,7 @@ Counterexamples
 
 Each case gives the stimulus, the expected result and the result seen.
 
-1. Ready outputs high in cycle 0 (``reset``)
+1. Ready outputs high in cycle 0 (``reset``, fixed)
 
    Stimulus: ``rst_n`` low for one cycle, then high, with the control inputs
    low.
@@ -352,6 +342,9 @@ Each case gives the stimulus, the expected result and the result seen.
    slices and the gate's B path drive their readies as ``rst_n`` and a flop
    term, so they follow ``rst_n`` in the same cycle instead of opening from a
    flop that reset clears.
+
+   Fix: every unit now opens its ports from a flop that reset clears, and
+   the task passes.
 
 What is not proved
 ------------------
