@@ -135,14 +135,14 @@ second and last waiver the table allows.
 Results
 -------
 
-``make mutants JOBS=2`` ran 27 rows of eleven units and 13 baseline tests in
-11 min 58 s on a shared 8-core machine, with 24 min of CPU time. The proofs of rows
-22 and 5 took 7 min 4 s and 4 min 56 s of it. The run failed. The baseline test
-``reset_regs`` fails on the unchanged design, because the testbench expects
-``m_axi_bready`` high in the first cycle after reset and the block holds it low in
-that cycle, so rows 7 and 16 count as failures. Their results below come from an
-earlier run, and both must be run again once ``reset_regs`` passes. The other 25
-rows passed: 19 killed, 4 proved equal and 2 waived.
+The last full run of ``make mutants`` (8 jobs, on the design after the
+checker-responder and fault-counting changes) ran 27 rows of eleven units. Rows 7
+and 16 are killed again now that ``reset_regs`` passes. 26 rows passed: 20 killed,
+4 proved equal and 2 waived. Row 14 failed as ``LINE-GONE``: its drawn line, the
+self-test fault in ``cpo_seq``, was rewritten when the sequencer began to count
+faults in fault mode, and the statement now stands in three places, so the runner
+refuses to pick one. Until the row is resolved, ``cpo_seq`` is out of
+``dv/mutants/enabled.txt``, and its rows 1, 3, 6, 9, 12 and 14 do not run in CI.
 
 Rows 19, 28 and 30 of ``cpo_gate`` were run with ``--all --only 19,28,30``. Rows 19
 and 30 are killed and row 28 survives, so ``cpo_gate`` stays out of
@@ -165,7 +165,7 @@ ID  Unit                   Class    Result        Test or proof
 11  ``cpo_gate_drain``     control  killed        ``cross_id_order_8`` (gate unit)
 12  ``cpo_seq``            control  killed        ``clear_pending_flush``
 13  ``cpo_align``          control  waived        ``entry_exit_time_64``
-14  ``cpo_seq``            control  killed        ``selftest_stuck_lane``
+14  ``cpo_seq``            control  line gone     ``selftest_stuck_lane``
 15  ``cpo_align``          control  killed        ``lock_entry_exit``
 16  ``cpo_regs``           data     killed        ``reset_regs``
 17  ``cpo_chk_responder``  data     killed        ``rollback_recover``
