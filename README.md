@@ -119,9 +119,11 @@ not done, or not shown, is this:
 - Planted fault 14 can't be applied: its line, the self-test fault in `cpo_seq`, was rewritten
   and now stands in three places. Until the row is resolved, the rows of `cpo_seq` do not run
   in CI (`doc/mutants.rst`).
-- CI takes well over its half-hour aim. The top-level testbench inlines every test task into
-  one C++ function of about 300,000 lines, which Verilator's front end needs about 6 minutes
-  for, and which is compiled without optimization to keep the build short.
+- The top-level testbench inlines every test task into one C++ function of about 300,000
+  lines. Verilator's front end needs about 6 minutes for it, and the function is compiled
+  without optimization (`dv/tb/verilator_opt.mk`), which brought the build from about 33
+  minutes to 7. The coverage build compiles it again. A whole CI run with this change has not
+  been timed, and it is expected to exceed the half-hour aim.
 - The gate's proofs are bounded and run at 4 lines. In CI the byte-level write checks run to
   a depth of 7 cycles, which reaches no commit, and reads see the youngest bytes only in
   `make formal-deep` (depth 11). That a commit follows matching states is not proved, because
