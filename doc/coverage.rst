@@ -106,9 +106,8 @@ does not fail the target.
 Results
 -------
 
-The figures below were measured with ``make coverage JOBS=2`` on the present tests, one seed per
-test except where the test list names more. All 25 top-level runs and 45 of the 46 gate runs
-passed and gave data. The known issue ``free_after_b_8`` failed as listed and was left out.
+The figures below were measured with ``make coverage JOBS=4`` on the present tests, one seed per
+test except where the test list names more. Every top-level and gate run passed and gave data.
 Each unit includes the modules that only it instantiates (``cpo_rep`` holds the delay lines,
 the checker's responder and the retire signatures), and the shared row holds the AXI
 multiplexer, register slice, FIFO, RAM wrappers, synchronizer and priority picker.
@@ -121,11 +120,11 @@ multiplexer, register slice, FIFO, RAM wrappers, synchronizer and priority picke
      - Lines hit
      - Branches hit
    * - ``cpo_seq``
-     - 157 of 167 (94.0%)
-     - 94 of 99 (94.9%)
+     - 171 of 171 (100%)
+     - 100 of 101 (99.0%)
    * - ``cpo_align``
-     - 48 of 59 (81.4%)
-     - 47 of 53 (88.7%)
+     - 59 of 59 (100%)
+     - 50 of 53 (94.3%)
    * - ``cpo_rep``
      - 129 of 129 (100%)
      - 169 of 169 (100%)
@@ -133,30 +132,32 @@ multiplexer, register slice, FIFO, RAM wrappers, synchronizer and priority picke
      - 48 of 48 (100%)
      - 45 of 45 (100%)
    * - ``cpo_gate``
-     - 174 of 178 (97.8%)
-     - 254 of 257 (98.8%)
+     - 184 of 188 (97.9%)
+     - 262 of 265 (98.9%)
    * - ``cpo_ckpt``
      - 89 of 89 (100%)
-     - 74 of 76 (97.4%)
+     - 75 of 76 (98.7%)
    * - ``cpo_log``
-     - 57 of 63 (90.5%)
-     - 68 of 79 (86.1%)
+     - 58 of 64 (90.6%)
+     - 75 of 81 (92.6%)
    * - ``cpo_regs``
-     - 163 of 163 (100%)
-     - 104 of 108 (96.3%)
+     - 164 of 164 (100%)
+     - 106 of 109 (97.2%)
    * - Shared
-     - 28 of 28 (100%)
-     - 60 of 60 (100%)
+     - 32 of 32 (100%)
+     - 67 of 67 (100%)
    * - Total
-     - 893 of 924 (96.6%)
-     - 915 of 946 (96.7%)
+     - 934 of 944 (98.9%)
+     - 949 of 966 (98.2%)
 
-Seven lines were excluded. Ten of the fourteen cover points of the test plan were hit. These
-were missed: a mode request during rollback, a mismatch in the entry readback, a full buffer
-while a held device read waits for a checkpoint, and a diverging replay. The misses that are
-left are mostly in the same paths: the entry readback's recopy and failure in ``cpo_align``,
-the log's replay answers and divergence in ``cpo_log``, the faults that the log and the
-comparator's self-test raise in ``cpo_seq``, and wrapping bursts in the gate's forwarding.
+Seven lines were excluded, and all fourteen cover points of the test plan were hit. The
+largest groups of misses left are a device read that reaches the log while the gate discards
+(``cpo_log``), the clamp of more than seven pending protection errors and a watermark that
+converts to zero lines (``cpo_gate``), a wrapping burst in the gate's forwarding, and a fault
+record cleared in the cycle a new fault arrives (``cpo_regs``).
+
+The whole target took 20 minutes on a machine that other jobs shared, most of it the two
+coverage builds.
 
 What was not run
 ----------------
