@@ -96,8 +96,8 @@ in Icarus, the gate's own tests, and the tests that need a planted fault in a co
 | Rollback, mismatch to release beyond the flush, N = 64 | at most 128 cycles | 69 cycles | `make test` (`rollback_budget_64`) |
 | Rollback, N = 512 | at most 576 cycles | 517 cycles | `make test` (`rollback_budget_512`) |
 | Buffer intake and release in lock, skew 1 and 16 | one beat a cycle each, no bubble at an epoch change | 1.000 beats a cycle in and out, 0 stalls and 0 bubbles across 11 to 12 epoch changes | `make test` (`stream_skew1`, `stream_skew16`) |
-| Clock, ASAP7 slow corner, netlist | 450 MHz (2.222 ns) | see `doc/synthesis.rst` | `make synth` |
-| Line and branch coverage of the RTL | 90% each | see `doc/coverage.rst` | `make coverage` |
+| Clock, ASAP7 slow corner, netlist | 450 MHz (2.222 ns) | met, worst slack 69.9 ps (`doc/synthesis.rst`) | `make synth` |
+| Line and branch coverage of the RTL | 90% each | 98.9% of lines, 98.2% of branches, 14 of 14 test plan cover points | `make coverage` |
 
 ## Known issues
 
