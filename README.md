@@ -96,7 +96,7 @@ in Icarus, the gate's own tests, and the tests that need a planted fault in a co
 | Rollback, mismatch to release beyond the flush, N = 64 | at most 128 cycles | 69 cycles | `make test` (`rollback_budget_64`) |
 | Rollback, N = 512 | at most 576 cycles | 517 cycles | `make test` (`rollback_budget_512`) |
 | Buffer intake and release in lock, skew 1 and 16 | one beat a cycle each, no bubble at an epoch change | 1.000 beats a cycle in and out, 0 stalls and 0 bubbles across 11 to 12 epoch changes | `make test` (`stream_skew1`, `stream_skew16`) |
-| Clock, ASAP7 slow corner, netlist | 450 MHz (2.222 ns) | met, worst slack 69.9 ps (`doc/synthesis.rst`) | `make synth` |
+| Clock, ASAP7 slow corner, netlist | 450 MHz (2.222 ns) | met in the netlist, figures in `doc/synthesis.rst` | `make synth` |
 | Line and branch coverage of the RTL | 90% each | 98.9% of lines, 98.2% of branches, 14 of 14 test plan cover points | `make coverage` |
 
 ## Known issues
@@ -108,9 +108,9 @@ No top-level or gate unit test fails today, so both known-issues lists are empty
 not done, or not shown, is this:
 
 - Layout (`make pnr`), the equivalence check of a routed netlist and the gate-level
-  simulation have not been run. The synthesized netlist meets 450 MHz with 69.9 ps to spare,
-  but the synthesis tool's layout estimate misses by 21.0 ps, so the clock is not yet shown
-  to hold after layout (see `doc/synthesis.rst`).
+  simulation have not been run. The synthesized netlist meets 450 MHz, but the synthesis
+  tool's layout estimate misses it, so the clock is not yet shown to hold after layout (the
+  figures are in `doc/synthesis.rst`).
 - Planted fault 28 (the reset value of the gate's pass-through flag) survives and is not
   proved equivalent. Its copy differs from the design only in payloads that sit under a low
   valid in the cycle after a reset, which no test can see and eqy does not accept. Until it is
