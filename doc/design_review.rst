@@ -200,5 +200,5 @@ and run at LINES = 256 and LINES = 8.
        in the port multiplexer's order queue, so an epoch change cost a cycle
        at the primary's port.
      - major
-     - The order queue is bypassed while it is empty.
+     - A primary W beat bypasses the order queue while the queue is empty.
      - ``stream_skew1``, ``stream_skew16``, ``stream_forward``.
