@@ -80,6 +80,8 @@ module tb_axi_mem (
   reg [63:0] rng;
   integer dev_latency;
   reg write_stall;
+  reg b_hold;
+  reg b_error_next;
 
   // Observations
   integer error_count;
@@ -242,6 +244,7 @@ module tb_axi_mem (
             if (chosen < 0 || (reorder && !value[63] && (value % count) == 0)) chosen = index % SLOTS;
           end
         end
+      if (b_hold) chosen = -1;
       pick_b = chosen;
     end
   endfunction
@@ -311,6 +314,8 @@ module tb_axi_mem (
     b_error_id = 0;
     dev_latency = 0;
     write_stall = 1'b0;
+    b_hold = 1'b0;
+    b_error_next = 1'b0;
     b_next_seq = 0;
     rd_next_seq = 0;
     w_always = 1'b0;
@@ -477,6 +482,13 @@ module tb_axi_mem (
           s_axi_bvalid <= 1'b1;
           s_axi_bid <= b_id[b_current];
           s_axi_bresp <= b_resp[b_current];
+
+          // Turn the first response after a hold into an error, at a cycle the test chose
+          if (b_error_next) begin
+            s_axi_bresp <= `CPO_RESP_SLVERR;
+            b_error_next = 1'b0;
+            b_errors_sent = b_errors_sent + 1;
+          end
         end else s_axi_bvalid <= 1'b0;
       end
 

@@ -118,6 +118,7 @@ module tb_core (
   reg hang_drain;
   reg hang_flush;
   reg hang_state;
+  reg st_stall;
   reg early_offer;
   reg [3:0] dev_slots;
 
@@ -302,7 +303,8 @@ module tb_core (
   reg [WIDTH*64-1:0] rwdata;
   integer slots;
 
-  assign st_ready = drain_ack;
+  // A stalled state port stands for a broken core, so the block must time it out
+  assign st_ready = drain_ack && !st_stall;
 
   // Report a protocol or model fault
   // A core whose own handshakes were disturbed on purpose can see responses out of step until
@@ -1340,6 +1342,7 @@ module tb_core (
     hang_drain = 1'b0;
     hang_flush = 1'b0;
     hang_state = 1'b0;
+    st_stall = 1'b0;
     early_offer = 1'b0;
     dev_slots = 4'hF;
     excl_done = 1'b0;
@@ -1412,7 +1415,7 @@ module tb_core (
       ar_fire = m_axi_arvalid && m_axi_arready;
       b_fire = m_axi_bvalid && m_axi_bready;
       r_fire = m_axi_rvalid && m_axi_rready;
-      st_fire = st_valid && drain_ack;
+      st_fire = st_valid && drain_ack && !st_stall;
 
       // Take responses
       if (b_fire) take_b();
