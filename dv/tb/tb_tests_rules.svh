@@ -17,6 +17,7 @@ reg [1:0] rules_fault_seen;
 reg [1:0] rules_prev_valid;
 reg [9:0] rules_prev_addr[0:1];
 reg [1:0] rules_word0_done;
+reg [1:0] rules_late_flagged;
 reg [63:0] rules_release_pc[0:1];
 reg [63:0] rules_release_ctrl[0:1];
 reg [63:0] rules_word0[0:1];
@@ -69,6 +70,7 @@ task automatic rules_arm;
     rules_fault_seen = 2'b00;
     rules_prev_valid = 2'b00;
     rules_word0_done = 2'b00;
+    rules_late_flagged = 2'b00;
     rules_cleared = 1'b0;
     rules_watch = 1'b1;
   end
@@ -100,8 +102,11 @@ always @(posedge clk) begin : rules_monitor
         // An image word newly presented from cycle r + 2 on, where fault_o first reads 2'b10
         if (rules_fault_seen[core] && rules_clear_first[core] == 64'd0 && core_st_valid[core] &&
             core_st_write[core] && addr != 10'd0 && addr < 10'd512 &&
-            !(rules_prev_valid[core] && rules_prev_addr[core] == addr))
+            !(rules_prev_valid[core] && rules_prev_addr[core] == addr) && !rules_late_flagged[core]) begin
+          $display("[%0d] rules: core%0d was offered image word %0d after the fault", cycle, core, addr);
           tb_error("an image word was presented to a state port after the fault");
+          rules_late_flagged[core] = 1'b1;
+        end
 
         if (taken && addr < 10'd512 &&
             (!rules_cleared || (rules_clear_first[core] == 64'd0 && addr != 10'd0 &&
@@ -250,8 +255,8 @@ endtask
 // A fault during a rollback's restore, then FAULT_CLEAR as early as it is taken
 // Kind 0 lets the restore run again before its state-class timeout, kind 1 keeps the checker's
 // state port stalled through the fault and the clear, and kind 2 faults on a drained write's
-// error response. The state port is stalled because with 512 words the entry copy itself would
-// outlast a 2^8 timeout, so the restore can't time out on its own.
+// error response. The state port is stalled because a restore of 512 words one a cycle can't
+// outlast a state-class timeout that lets a 512-word entry through.
 task automatic test_restore_fault_clear;
   integer iteration;
   integer kind;
@@ -266,7 +271,7 @@ task automatic test_restore_fault_clear;
   reg [8*128-1:0] text;
   begin
     log_set_boot(0, `RULES_PBOOT, `RULES_BOOT);
-    reg_write(pair_reg(0, `CPO_REG_TIMEOUT), 32'h100A_1010);
+    reg_write(pair_reg(0, `CPO_REG_TIMEOUT), 32'h100B_1010);
     exact = 0;
     for (iteration = 0; iteration < 6; iteration = iteration + 1) begin
       kind = (iteration < 3) ? 0 : (iteration == 3) ? 1 : 2;
@@ -306,16 +311,17 @@ task automatic test_restore_fault_clear;
         note("stalling the checker's state port");
         core_slot[1].core.st_stall = 1'b1;
         if (kind == 0) begin
-          rules_wait_cycle(anchor + 924);
+          rules_wait_cycle(anchor + 1948);
           core_slot[1].core.st_stall = 1'b0;
         end
-        rules_wait_cycle(anchor + 1010 + offset);
+        rules_wait_cycle(anchor + 2034 + offset);
       end
 
       // Clear as early as the register file takes it
       rules_clear_attempts(refused_cycle, taken_cycle);
       in_lock[0] = 1'b0;
       core_disarm(1);
+      repeat (4) @(posedge clk);
       $sformat(text, "restore began %0d, fault_o rose %0d, clear refused %0d, taken %0d, error B %0d",
                anchor, fault_cycle, refused_cycle, taken_cycle, rules_err_b_cycle);
       note(text);
@@ -601,11 +607,14 @@ endtask
 
 // Each shadowed setting written in lock governs only from the next entry
 task automatic test_shadow_settings(input integer first, input integer last);
+  integer index;
   integer setting;
   reg [8*128-1:0] text;
   begin
     log_set_boot(0, `RULES_PBOOT, `RULES_BOOT);
-    for (setting = first; setting <= last; setting = setting + 1) begin
+    for (index = first; index <= last; index = index + 1) begin
+      // Take the gate class first, while no state transfer has been cut short
+      setting = (first != 4) ? index : (index == 4) ? 7 : index - 1;
       rules_program((setting == 0) ? 10'd0 : (setting == 1) ? 10'd500 : 10'd110,
                     (setting == 0) ? 10'd0 : (setting == 1) ? 10'd300 : 10'd30, 10'd0);
       reg_write(pair_reg(0, `CPO_REG_IDLE), (setting == 2) ? 32'd12 : 32'd20);
