@@ -16,6 +16,7 @@ reg [63:0] rules_clear_first[0:1];
 reg [1:0] rules_fault_seen;
 reg [1:0] rules_prev_valid;
 reg [9:0] rules_prev_addr[0:1];
+reg [63:0] rules_prev_data[0:1];
 reg [1:0] rules_word0_done;
 reg [1:0] rules_late_flagged;
 reg [63:0] rules_release_pc[0:1];
@@ -133,8 +134,16 @@ always @(posedge clk) begin : rules_monitor
             tb_error("an image word was written after the clear's first state write");
           end
         end
+        // Check that a write waiting for its core stays on the port unchanged
+        if (rules_prev_valid[core] && (!core_st_valid[core] || !core_st_write[core] ||
+                                       addr != rules_prev_addr[core] || data != rules_prev_data[core])) begin
+          $display("[%0d] rules: core%0d state write of word %0d withdrawn or changed before it was taken",
+                   cycle, core, rules_prev_addr[core]);
+          tb_error("a state write changed before its core took it");
+        end
         rules_prev_valid[core] = core_st_valid[core] && !core_st_ready[core] && core_st_write[core];
         rules_prev_addr[core] = addr;
+        rules_prev_data[core] = data;
       end
     end
 
@@ -388,6 +397,7 @@ task automatic test_clear_meets_fault;
       run_cycles(800);
 
       // Hold write responses, then fault on a divergence at retry limit 0
+      note("holding the fabric's write responses");
       pair_slot[0].mem.b_hold = 1'b1;
       base = pair_slot[0].mem.writes_accepted;
       limit = cycle + 20000;
@@ -395,8 +405,10 @@ task automatic test_clear_meets_fault;
         @(posedge clk);
         if (cycle > limit) fail("no drained write reached the fabric");
       end
+      note("diverging the checker at retry limit 0");
       core_inject(1, `TB_INJ_RETIRE, cycle + 64'd10, 10'd0, 6'd5, 1'b0);
       wait_fault(20000);
+      note("in fault mode, releasing an error response around a FAULT_CLEAR");
       in_lock[0] = 1'b0;
       core_disarm(1);
       reg_read(pair_reg(0, `CPO_REG_FAULT_DETAIL), detail);
@@ -405,24 +417,25 @@ task automatic test_clear_meets_fault;
       repeat (10) @(posedge clk);
 
       // Release an error response and write FAULT_CLEAR delta cycles after it
+      // Count falling edges in each branch, because a shared wait task in two branches at once
+      // stopped the simulator's clock
       @(negedge clk);
-      base = cycle;
       fork
         begin
-          rules_wait_cycle(base + ((delta >= 1) ? 0 : 1 - delta));
+          repeat ((delta >= 1) ? 0 : 1 - delta) @(negedge clk);
           pair_slot[0].mem.b_error_next = 1'b1;
           pair_slot[0].mem.b_hold = 1'b0;
         end
         begin
-          rules_wait_cycle(base + ((delta >= 1) ? delta - 1 : 0));
+          repeat ((delta >= 1) ? delta - 1 : 0) @(negedge clk);
           apb_command(1'b1, pair_reg(0, `CPO_REG_FAULT_CLEAR), 32'd1, 4'hF, `TB_APB_ANY, 1'b0,
                       32'd0, 32'd0);
         end
       join
       refused_seen = apb_rsp_err;
+      repeat (40) @(posedge clk);
       seen = apb_cycle - rules_err_b_cycle;
       if (seen >= 0 && seen < 16) covered[seen] = 1'b1;
-      repeat (40) @(posedge clk);
 
       // Expect the outcome of the cycle that was reached
       cause = (seen == 2 || seen == 3) ? `CPO_CAUSE_RETRY_LIMIT : (seen <= 1) ? `CPO_CAUSE_WRITE_ERROR :
