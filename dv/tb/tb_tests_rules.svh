@@ -176,8 +176,10 @@ always @(posedge clk) begin : rules_monitor
         rules_replay_open = 1'b0;
         if (latency < rules_hold_min) rules_hold_min = latency;
       end
-      if (s_axi_rvalid[0] && s_axi_rready[0] && s_axi_rid[5:0] == `TB_DEV_RID && !core_drain_req[0] &&
-          !rules_dev_fabric) begin
+      // Take an R that never went to the fabric and carries data as a replay, even one that
+      // arrives while the next checkpoint drains the core
+      if (s_axi_rvalid[0] && s_axi_rready[0] && s_axi_rid[5:0] == `TB_DEV_RID && !rules_dev_fabric &&
+          s_axi_rdata[127:0] != 128'd0) begin
         latency = cycle - rules_dev_ar_cycle;
         if (rules_replay_open) rules_replays = rules_replays + 1;
         if (latency < rules_replay_min) rules_replay_min = latency;
