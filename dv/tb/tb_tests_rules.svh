@@ -469,13 +469,15 @@ task automatic test_clear_meets_fault;
 endtask
 
 // Setting number n: 0 INTERVAL, 1 WATERMARK, 2 IDLE, 3 RETRY_LIMIT, 4 to 7 TIMEOUT classes
+// The timeouts start at 2^10 because an entry drain in split mode with a full store buffer
+// takes about 600 cycles against the fabric's backpressure.
 function automatic [31:0] rules_setting_value(input integer setting, input integer phase);
   case (setting)
     0: rules_setting_value = phase ? 4096 : 512;
     1: rules_setting_value = phase ? 100 : 25;
     2: rules_setting_value = phase ? 10 : 8;
     3: rules_setting_value = phase ? 4 : 1;
-    default: rules_setting_value = phase ? 10 : 9;
+    default: rules_setting_value = phase ? 11 : 10;
   endcase
 endfunction
 
@@ -584,8 +586,11 @@ task automatic rules_effect(input integer setting, input integer value);
         core_slot[0].core.hang_state = 1'b1;
         core_slot[1].core.hang_state = 1'b1;
       end else begin
+        run_cycles(2000);
         pair_slot[0].mem.write_stall = 1'b1;
         exit_lock(0);
+        if (pair_slot[0].ref_model.ln_commit == pair_slot[0].ref_model.ln_head)
+          tb_error("no committed line was left in the gate at the exit");
       end
       wait_fault(1 << 14);
       began = (setting == 4) ? drain_rise_cycle[0] : (setting == 5) ? flush_rise_cycle[0] :
