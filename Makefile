@@ -67,10 +67,9 @@ lint-slang:
 # Self-checking tests
 test: test-sim test-gate-sim test-verilator test-gate test-icarus fault-copies
 
-$(BUILD)/vl/Vtb_top: $(shell cat $(RTL_F) $(SVA_F) $(TB_F) 2>/dev/null | grep -v '^[-+]') $(wildcard rtl/*.vh dv/tb/*.svh) dv/tb/verilator_opt.mk
+$(BUILD)/vl/Vtb_top: $(shell cat $(RTL_F) $(SVA_F) $(TB_F) 2>/dev/null | grep -v '^[-+]') $(wildcard rtl/*.vh dv/tb/*.svh)
 	@echo "test: building the top-level testbench with verilator"
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
-	    -MAKEFLAGS "-f $(CURDIR)/dv/tb/verilator_opt.mk" \
 	    -Irtl -Idv/tb -f $(RTL_F) -f $(SVA_F) -f $(TB_F) --top-module tb_top \
 	    --Mdir $(BUILD)/vl -o Vtb_top > $(BUILD)/vl.build.log 2>&1 || \
 	    (tail -40 $(BUILD)/vl.build.log; exit 1)

@@ -11,7 +11,7 @@ VERILATOR_COVERAGE ?= verilator_coverage
 COV_FLAGS := --coverage-line --coverage-user
 
 COV_TOP_SOURCES := $(shell cat $(RTL_F) $(SVA_F) $(TB_F) 2>/dev/null | grep -v '^[-+]') \
-    $(wildcard rtl/*.vh dv/tb/*.svh) dv/tb/verilator_opt.mk
+    $(wildcard rtl/*.vh dv/tb/*.svh)
 COV_GATE_SOURCES := $(shell cat $(GATE_TB_F) 2>/dev/null | grep -v '^[-+]') \
     $(wildcard rtl/*.v rtl/*.vh dv/unit/gate/*.svh)
 
@@ -38,7 +38,6 @@ coverage-build: $(COV_TOP_DIR)/Vtb_top $(COV_GATE_DIR)/Vtb_gate
 $(COV_TOP_DIR)/Vtb_top: $(COV_TOP_SOURCES) | $(BUILD)
 	@echo "coverage: building the top-level testbench with coverage, the longest step (log in $(BUILD)/cov-vl.build.log)"
 	$(VERILATOR) --binary --timing --assert $(COV_FLAGS) -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
-	    -MAKEFLAGS "-f $(CURDIR)/dv/tb/verilator_opt.mk" \
 	    -Irtl -Idv/tb -f $(RTL_F) -f $(SVA_F) -f $(TB_F) --top-module tb_top \
 	    --Mdir $(COV_TOP_DIR) -o Vtb_top > $(BUILD)/cov-vl.build.log 2>&1 || \
 	    (tail -40 $(BUILD)/cov-vl.build.log; exit 1)

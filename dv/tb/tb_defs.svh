@@ -79,4 +79,21 @@
 `define TB_APB_OKAY 2'd1
 `define TB_APB_REFUSED 2'd2
 
+
+// Composite helpers run by the helper service
+`define TB_SVC_WAIT_MODE 5'd1
+`define TB_SVC_ENTER_LOCK 5'd2
+`define TB_SVC_EXIT_LOCK 5'd3
+`define TB_SVC_SETUP_BOOT 5'd4
+`define TB_SVC_REG_REFUSED 5'd5
+`define TB_SVC_HALT_ALL 5'd6
+`define TB_SVC_WAIT_QUIET 5'd7
+`define TB_SVC_WAIT_FABRIC_IDLE 5'd8
+`define TB_SVC_EXPECT_COUNTERS 5'd9
+`define TB_SVC_EXPECT_NO_FAULT 5'd10
+`define TB_SVC_WAIT_CHANGE 5'd11
+`define TB_SVC_WAIT_INJECTION 5'd12
+`define TB_SVC_WAIT_FAULT 5'd13
+`define TB_SVC_CLEAR_FAULT 5'd14
+
 `endif

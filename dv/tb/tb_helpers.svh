@@ -47,7 +47,7 @@ task automatic reg_unmapped(input [11:0] addr);
 endtask
 
 // A write that must be refused and change nothing
-task automatic reg_refused(input [11:0] addr, input [31:0] data, input [3:0] strb);
+task automatic reg_refused_body(input [11:0] addr, input [31:0] data, input [3:0] strb);
   reg [31:0] before_value;
   begin
     apb_command(1'b0, addr, 32'd0, 4'h0, `TB_APB_ANY, 1'b0, 32'd0, 32'd0);
@@ -356,7 +356,7 @@ task automatic start_test(input random_fill);
 endtask
 
 // Boot addresses that keep each core in its own region
-task automatic setup_boot(input integer pair);
+task automatic setup_boot_body(input integer pair);
   reg [63:0] checker_boot;
   reg [63:0] primary_boot;
   begin
@@ -375,7 +375,7 @@ function automatic [4:0] steady_phase(input [1:0] mode);
 endfunction
 
 // Poll STATUS until the pair is steady in a mode
-task automatic wait_mode(input integer pair, input [1:0] mode, input integer limit);
+task automatic wait_mode_body(input integer pair, input [1:0] mode, input integer limit);
   reg [31:0] status;
   reg [63:0] start;
   reg done;
@@ -403,7 +403,7 @@ task automatic request_mode(input integer pair, input [1:0] mode);
   reg_write(pair_reg(pair, `CPO_REG_MODE_REQ), {30'd0, mode});
 endtask
 
-task automatic enter_lock(input integer pair, input integer skew, input integer words,
+task automatic enter_lock_body(input integer pair, input integer skew, input integer words,
                           input integer interval);
   reg [8*128-1:0] text;
   begin
@@ -414,7 +414,7 @@ task automatic enter_lock(input integer pair, input integer skew, input integer 
     $sformat(text, "pair %0d entering lock, skew %0d, %0d state words", pair, skew, words);
     note(text);
     request_mode(pair, `CPO_MODE_LOCK);
-    wait_mode(pair, `CPO_MODE_LOCK, 200000);
+    wait_mode_body(pair, `CPO_MODE_LOCK, 200000);
     in_lock[pair] = 1'b1;
     repeat (skew + 4) @(posedge clk);
     $sformat(text, "pair %0d in lock, primary released in cycle %0d, checker in cycle %0d", pair,
@@ -425,13 +425,13 @@ task automatic enter_lock(input integer pair, input integer skew, input integer 
   end
 endtask
 
-task automatic exit_lock(input integer pair);
+task automatic exit_lock_body(input integer pair);
   reg [8*128-1:0] text;
   begin
     $sformat(text, "pair %0d leaving lock", pair);
     note(text);
     request_mode(pair, `CPO_MODE_SPLIT);
-    wait_mode(pair, `CPO_MODE_SPLIT, 200000);
+    wait_mode_body(pair, `CPO_MODE_SPLIT, 200000);
     in_lock[pair] = 1'b0;
     $sformat(text, "pair %0d in split mode", pair);
     note(text);
@@ -439,7 +439,7 @@ task automatic exit_lock(input integer pair);
 endtask
 
 // Stop the programs at an instruction count both cores of a locked pair reach
-task automatic halt_all;
+task automatic halt_all_body;
   integer pair;
   reg [63:0] target;
   begin
@@ -465,7 +465,7 @@ task automatic resume_all;
   end
 endtask
 
-task automatic wait_quiet(input integer limit);
+task automatic wait_quiet_body(input integer limit);
   reg [63:0] start;
   begin
     start = cycle;
@@ -482,7 +482,7 @@ task automatic wait_quiet(input integer limit);
   end
 endtask
 
-task automatic wait_fabric_idle(input integer limit);
+task automatic wait_fabric_idle_body(input integer limit);
   reg [63:0] start;
   integer calm;
   begin

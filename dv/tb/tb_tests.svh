@@ -4,7 +4,7 @@
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off WIDTHTRUNC */
 
-task automatic expect_counters(input integer pair, input integer entries, input integer exits,
+task automatic expect_counters_body(input integer pair, input integer entries, input integer exits,
                                input integer rollbacks);
   begin
     reg_expect(pair_reg(pair, `CPO_REG_CNT_ENTRY), entries, 32'hFFFF_FFFF);
@@ -13,7 +13,7 @@ task automatic expect_counters(input integer pair, input integer entries, input 
   end
 endtask
 
-task automatic expect_no_fault(input integer pair);
+task automatic expect_no_fault_body(input integer pair);
   begin
     reg_expect(pair_reg(pair, `CPO_REG_FAULT_CAUSE), 32'd0, 32'hFFFF_FFFF);
     reg_expect(pair_reg(pair, `CPO_REG_FAULT_COUNT), 32'd0, 32'hFFFF_FFFF);
@@ -22,7 +22,7 @@ task automatic expect_no_fault(input integer pair);
 endtask
 
 // Poll a register until it differs from a value
-task automatic wait_change(input [11:0] addr, input [31:0] old_value, input integer limit,
+task automatic wait_change_body(input [11:0] addr, input [31:0] old_value, input integer limit,
                            output [31:0] value);
   reg [63:0] start;
   begin
@@ -39,7 +39,7 @@ task automatic wait_change(input [11:0] addr, input [31:0] old_value, input inte
   end
 endtask
 
-task automatic wait_injection(input integer core, input integer limit);
+task automatic wait_injection_body(input integer core, input integer limit);
   reg [63:0] start;
   begin
     start = cycle;
@@ -50,7 +50,7 @@ task automatic wait_injection(input integer core, input integer limit);
   end
 endtask
 
-task automatic wait_fault(input integer limit);
+task automatic wait_fault_body(input integer limit);
   reg [63:0] start;
   begin
     start = cycle;
@@ -62,12 +62,12 @@ task automatic wait_fault(input integer limit);
   end
 endtask
 
-task automatic clear_fault(input integer pair);
+task automatic clear_fault_body(input integer pair);
   reg [63:0] primary_word;
   reg [63:0] checker_word;
   begin
     reg_write(pair_reg(pair, `CPO_REG_FAULT_CLEAR), 32'd1);
-    wait_mode(pair, `CPO_MODE_SPLIT, 100000);
+    wait_mode_body(pair, `CPO_MODE_SPLIT, 100000);
     in_lock[pair] = 1'b0;
     primary_word = (pair == 0) ? core_slot[0].core.control_word : core_slot[2].core.control_word;
     checker_word = (pair == 0) ? core_slot[1].core.control_word : core_slot[3].core.control_word;
@@ -919,11 +919,11 @@ endtask
 `include "tb_tests_review.svh"
 `include "tb_tests_extra.svh"
 
-task automatic run_test;
+task automatic run_base_test(output reg found);
   integer argument;
-  reg found;
   begin
     // Each test task has one call site, which keeps the compiled testbench small
+    found = 1'b1;
     argument = 0;
     if (test_name == "lock_skew1") argument = 1;
     else if (test_name == "lock_skew2") argument = 2;
@@ -934,7 +934,6 @@ task automatic run_test;
     else if (test_name == "retry_limit_7") argument = 7;
     else if (test_name == "drain_timeout" || test_name == "device_replay") argument = 1;
 
-    start_test(test_name == "random_state");
     if (test_name == "reset_regs") test_reset_regs();
     else if (test_name == "split_traffic") test_split_traffic();
     else if (test_name == "lock_entry_exit") test_lock_entry_exit();
@@ -958,14 +957,6 @@ task automatic run_test;
       test_device_checkpoint(argument);
     else if (test_name == "write_error") test_write_error();
     else if (test_name == "selftest_miss") test_selftest_miss();
-    else begin
-      found = 1'b0;
-      run_epoch_test(found);
-      if (!found) run_log_test(found);
-      if (!found) run_review_test(found);
-      if (!found) run_extra_test(found);
-      if (!found) fail("unknown test name");
-    end
-    final_checks(check_device_pops);
+    else found = 1'b0;
   end
 endtask

@@ -467,6 +467,17 @@ module tb_top;
   reg [1:0] in_lock;
   reg check_device_pops;
 
+  // Test groups
+  reg tests_start;
+  integer groups_done;
+  integer tests_found;
+
+  // Helper service request
+  reg svc_valid;
+  reg [4:0] svc_op;
+  integer svc_arg[0:3];
+  reg [31:0] svc_result;
+
   // Port-level history for the timing targets
   integer waits_cum[0:2*HISTORY-1];
   integer waits_total[0:1];
@@ -516,7 +527,89 @@ module tb_top;
   endtask
 
   `include "tb_helpers.svh"
+  `include "tb_service.svh"
   `include "tb_tests.svh"
+
+  // Start every test group at once. Each group runs the named test or returns at once, and each
+  // runs in a process of its own so that the simulator compiles the groups as separate functions.
+  initial begin : base_tests
+    reg found;
+    wait (tests_start === 1'b1);
+    run_base_test(found);
+    if (found) tests_found = tests_found + 1;
+    groups_done = groups_done + 1;
+  end
+
+  initial begin : epoch_tests
+    reg found;
+    wait (tests_start === 1'b1);
+    run_epoch_test(found);
+    if (found) tests_found = tests_found + 1;
+    groups_done = groups_done + 1;
+  end
+
+  initial begin : log_tests
+    reg found;
+    wait (tests_start === 1'b1);
+    run_log_test(found);
+    if (found) tests_found = tests_found + 1;
+    groups_done = groups_done + 1;
+  end
+
+  initial begin : review_tests
+    reg found;
+    wait (tests_start === 1'b1);
+    run_review_test(found);
+    if (found) tests_found = tests_found + 1;
+    groups_done = groups_done + 1;
+  end
+
+  initial begin : extra_tests
+    reg found;
+    wait (tests_start === 1'b1);
+    run_extra_test(found);
+    if (found) tests_found = tests_found + 1;
+    groups_done = groups_done + 1;
+  end
+
+  // Hand a composite helper to the helper service and wait for it to finish
+  task automatic helper_call(input [4:0] op, input integer arg0, input integer arg1,
+                             input integer arg2, input integer arg3);
+    begin
+      svc_op = op;
+      svc_arg[0] = arg0;
+      svc_arg[1] = arg1;
+      svc_arg[2] = arg2;
+      svc_arg[3] = arg3;
+      svc_valid = 1'b1;
+      wait (!svc_valid);
+    end
+  endtask
+
+  // Run the composite helpers in one process. Verilator inlines a task at every call site, and
+  // the tests call these helpers hundreds of times, so running each body here keeps the
+  // compiled test function small.
+  always begin : helper_service
+    wait (svc_valid === 1'b1);
+    case (svc_op)
+        `TB_SVC_WAIT_MODE: wait_mode_body(svc_arg[0], svc_arg[1], svc_arg[2]);
+        `TB_SVC_ENTER_LOCK: enter_lock_body(svc_arg[0], svc_arg[1], svc_arg[2], svc_arg[3]);
+        `TB_SVC_EXIT_LOCK: exit_lock_body(svc_arg[0]);
+        `TB_SVC_SETUP_BOOT: setup_boot_body(svc_arg[0]);
+        `TB_SVC_REG_REFUSED: reg_refused_body(svc_arg[0], svc_arg[1], svc_arg[2]);
+        `TB_SVC_HALT_ALL: halt_all_body();
+        `TB_SVC_WAIT_QUIET: wait_quiet_body(svc_arg[0]);
+        `TB_SVC_WAIT_FABRIC_IDLE: wait_fabric_idle_body(svc_arg[0]);
+        `TB_SVC_EXPECT_COUNTERS: expect_counters_body(svc_arg[0], svc_arg[1], svc_arg[2], svc_arg[3]);
+        `TB_SVC_EXPECT_NO_FAULT: expect_no_fault_body(svc_arg[0]);
+        `TB_SVC_WAIT_CHANGE: wait_change_body(svc_arg[0], svc_arg[1], svc_arg[2], svc_result);
+        `TB_SVC_WAIT_INJECTION: wait_injection_body(svc_arg[0], svc_arg[1]);
+        `TB_SVC_WAIT_FAULT: wait_fault_body(svc_arg[0]);
+        `TB_SVC_CLEAR_FAULT: clear_fault_body(svc_arg[0]);
+      default: fail("unknown helper service request");
+    endcase
+    svc_valid = 1'b0;
+  end
 
   // Drive one APB transfer per command. Every access in the tests goes through this
   // process, because a task inlined at each call site made the compiled model too large.
@@ -726,6 +819,10 @@ module tb_top;
     rst_n = 1'b0;
     irq_i = '0;
     apb_cmd_valid = 1'b0;
+    svc_valid = 1'b0;
+    tests_start = 1'b0;
+    groups_done = 0;
+    tests_found = 0;
     apb_phase = 2'd0;
     s_apb_psel = 1'b0;
     s_apb_penable = 1'b0;
@@ -737,7 +834,11 @@ module tb_top;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "reset_regs";
     if (!$value$plusargs("SEED=%d", seed)) seed = 64'd1;
     $display("TEST %0s seed %0d", test_name, seed);
-    run_test();
+    start_test(test_name == "random_state");
+    tests_start = 1'b1;
+    wait (groups_done == 5);
+    if (tests_found == 0) fail("unknown test name");
+    final_checks(check_device_pops);
     test_end(1'b1, "");
   end
 
