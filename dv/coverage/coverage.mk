@@ -70,6 +70,6 @@ coverage-report:
 	python3 dv/coverage/coverage_report.py --data-dir $(COV_DATA) \
 	    --log-dir top=$(BUILD)/logs/cov-top --log-dir gate=$(BUILD)/logs/cov-gate \
 	    --merged $(COV_MERGED) --rtl-list $(RTL_F) --exclusions $(COV_EXCLUSIONS) \
-	    --plan dv/tb/tb_cov.sv --known-misses dv/coverage/known_misses \
+	    --plan dv/tb/tb_cov.sv --known-misses dv/coverage/known_misses --checkers dv/sva \
 	    --target $(COV_TARGET) --report $(COV_REPORT) \
 	    --merge-tool $(VERILATOR_COVERAGE)

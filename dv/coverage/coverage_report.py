@@ -149,6 +149,40 @@ def point_name(file_name, line):
     return re.sub(r"^cover property \(@\(posedge clk\)\s*(rst_n &&)?\s*", "", text)[:70]
 
 
+def checker_points(folder):
+    """Every labelled cover property of the checkers, as (file, label)."""
+    points = set()
+    files = sorted(glob.glob(os.path.join(folder, "*.sv")))
+    if not files:
+        raise CoverageError(f"no checker sources in {folder}")
+    for file_name in files:
+        with open(file_name, errors="replace") as handle:
+            source = handle.read().split("\n")
+        for number, text in enumerate(source, 1):
+            if not re.match(r"\s*cover\s+property\b", text):
+                continue
+            label = point_name(file_name, number)
+            if not re.fullmatch(r"\w+", label):
+                raise CoverageError(f"{file_name}:{number}: a cover property without a label")
+            points.add((file_name, label))
+    return points
+
+
+def read_known_misses(path):
+    """Read 'label reason' lines, refusing a line without a reason."""
+    known = {}
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.split("#", 1)[0].strip()
+            if not text:
+                continue
+            label, _, reason = text.partition(" ")
+            if not reason.strip():
+                raise CoverageError(f"{path}:{number}: known miss {label} gives no reason")
+            known[label] = reason.strip()
+    return known
+
+
 def group_misses(misses, gap=3):
     """Join missed lines that lie close together into groups."""
     groups = []
@@ -176,7 +210,9 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--plan", required=True, help="the file that holds the plan's cover points")
     parser.add_argument("--known-misses", default="",
-                        help="test plan cover points allowed to miss, one a line with its reason")
+                        help="cover points allowed to miss, one a line with its reason")
+    parser.add_argument("--checkers", default="",
+                        help="folder of the bound checkers, whose every cover point must be hit")
     parser.add_argument("--target", type=float, required=True)
     parser.add_argument("--report", required=True)
     parser.add_argument("--groups", type=int, default=10)
@@ -337,21 +373,30 @@ def report(args):
     failures = []
     if not plan_points:
         failures.append(f"no cover points of {args.plan} in the data")
-    known_misses = {}
-    if args.known_misses:
-        with open(args.known_misses) as handle:
-            for text in handle:
-                text = text.split("#", 1)[0].strip()
-                if text:
-                    label, _, reason = text.partition(" ")
-                    if not reason.strip():
-                        failures.append(f"known miss {label} gives no reason")
-                    known_misses[label] = reason.strip()
+    known_misses = read_known_misses(args.known_misses) if args.known_misses else {}
     for name, line, count, label in plan_points:
         if count == 0 and label not in known_misses:
             failures.append(f"test plan cover point {label} was never hit")
         elif count and label in known_misses:
             say(f"note: {label} is listed as a known miss but was hit; take it off the list")
+
+    # Every checker cover point must be in the data, and hit unless listed
+    if args.checkers:
+        expected = checker_points(args.checkers)
+        counts = {}
+        for name, line, count, label in other_points:
+            key = (name, label)
+            counts[key] = counts.get(key, 0) + count
+        for key in sorted(expected):
+            name, label = key
+            if key not in counts:
+                failures.append(f"checker cover point {label} ({name}) is not in the data")
+            elif counts[key] == 0 and label not in known_misses:
+                failures.append(f"checker cover point {label} ({name}) was never hit")
+            elif counts[key] and label in known_misses:
+                say(f"note: {label} is listed as a known miss but was hit; take it off the list")
+        missed = sum(1 for key in expected if counts.get(key, 0) == 0)
+        say(f"checker cover points hit: {len(expected) - missed} of {len(expected)}")
     if line_share < args.target:
         failures.append(f"lines at {line_share:.1f}%, below {args.target:.0f}%")
     if branch_share < args.target:
