@@ -41,6 +41,9 @@ The target fails in these cases:
 * Either testbench gives no data from a passing run, a passing run leaves no data file, or a
   data file has a line that can't be read.
 * An exclusion has no reason, matches nothing, or no longer fits the line it names.
+* A cover point of the test plan or of a bound checker was never hit and is not listed in
+  ``dv/coverage/known_misses`` with a reason, or a checker's cover point is missing from the
+  data.
 
 How the figures are counted
 ---------------------------
@@ -98,10 +101,46 @@ The test plan's cover points are in ``dv/tb/tb_cov.sv``, bound into the top-leve
 They count events at the ports and the corner cases that the requirements name for each pair:
 a mode request during rollback, a mismatch in the entry readback and in the checkpoint
 readback, a full buffer while a held device read waits for a checkpoint, a diverging replay,
-and an interrupt rising in the release cycle. Verilator's ``get_coverage()`` returns 0, so the
-report reads each point's count from the merged data and lists it as hit or missed, followed by
-the cover points of the bound checkers in ``dv/sva``. A missed cover point is reported but
-does not fail the target.
+and an interrupt rising in the release cycle. The bound checkers in ``dv/sva`` carry cover
+points of their own, one labelled ``cover property`` each. Verilator's ``get_coverage()``
+returns 0, so the report reads each point's count from the merged data and lists it as hit or
+missed.
+
+The report finds the checkers' points by reading every ``cover property`` in ``dv/sva/*.sv``,
+so a new point is judged as soon as it is written. A point that is never hit fails the target
+unless its label is listed in ``dv/coverage/known_misses``, one a line with the reason. A
+checker point that is missing from the data, or written without a label, also fails it. The
+list is empty today.
+
+The hazard paths below are reached only by the tests named beside them, which sweep their
+stimulus a cycle at a time across the window in which the point can fire.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Cover point
+     - Case
+     - Test
+   * - ``c_back_to_back`` (``cpo_regs``)
+     - APB transfers with each setup phase right after the previous access phase
+     - ``cover_back_to_back``
+   * - ``c_request_during_rollback`` (``cpo_seq``)
+     - A mode request taken while a rollback restores the image
+     - ``cover_request_in_restore``
+   * - ``c_discard_answer`` (``cpo_log``)
+     - A device read that passed the gate reaches the log after a rollback has started
+     - ``cover_discard_answer``
+   * - ``c_restore_latched`` (``cpo_ckpt``)
+     - A restore requested while the state reads of an abandoned compare still return
+     - ``cover_restore_latched``
+   * - ``c_commit_cancel`` (``cpo_ckpt``)
+     - A comparator mismatch flagged in the cycle a checkpoint compare matches
+     - ``cover_commit_cancel``
+
+Note that ``c_restore_latched`` needs a rollback flush that ends in the cycle after the
+cores see it. The core models take 64 cycles, so ``cover_restore_latched`` lets both cores of
+the pair acknowledge the flush at once, which the core contract allows.
 
 Results
 -------
