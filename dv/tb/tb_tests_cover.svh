@@ -417,6 +417,9 @@ task automatic test_cover_commit_cancel(input integer first, input integer last)
       else committed = committed + 1;
       run_cycles(500);
     end
+    $sformat(text, "%0d exits rolled back once, %0d committed at the first compare", rolled,
+             committed);
+    note(text);
     if (rolled == 0) tb_error("no flag in the sweep came early enough to roll back");
     expect_no_fault(0);
   end
