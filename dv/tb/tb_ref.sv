@@ -111,6 +111,7 @@ module tb_ref (
   integer primary_releases;
   reg [63:0] last_device_value[0:1];
   reg [63:0] committed_device_value;
+  reg [63:0] tentative_device_value;
   reg [1:0] control_wt;
 
   // Pass-through writes expected on the fabric, matched per ID in order
@@ -487,6 +488,10 @@ module tb_ref (
       committed_dld = committed_dld + tentative_dld;
       committed_dld_role[0] = committed_dld_role[0] + tentative_dld;
       pending_dld = pending_dld - tentative_dld;
+
+      // Raise the floor for replayed device values only at the release, because a comparator
+      // flag in the last cycles of a matching compare still rolls the epoch back.
+      committed_device_value = tentative_device_value;
       tentative = 1'b0;
       commits = commits + 1;
     end
@@ -589,6 +594,7 @@ module tb_ref (
         last_device_value[index] = 64'd0;
       end
       committed_device_value = 64'd0;
+      tentative_device_value = 64'd0;
       for (index = 0; index < 2 * AQ; index = index + 1) rq_valid[index] = 1'b0;
       compare_count = 0;
       compare_ok = 1'b0;
@@ -714,7 +720,7 @@ module tb_ref (
           tentative = 1'b1;
           ln_tent = ln_tail;
           tentative_dld = pending_dld;
-          committed_device_value = last_device_value[0];
+          tentative_device_value = last_device_value[0];
         end
         st_rsp_head[0] = st_rsp_head[0] + 1;
         st_rsp_head[1] = st_rsp_head[1] + 1;
