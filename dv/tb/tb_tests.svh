@@ -918,6 +918,7 @@ endtask
 `include "tb_tests_log.svh"
 `include "tb_tests_review.svh"
 `include "tb_tests_extra.svh"
+`include "tb_tests_cover.svh"
 
 task automatic run_base_test(output reg found);
   integer argument;
