@@ -23,7 +23,7 @@ include formal/formal.mk
 
 .PHONY: all lint test elab mutants mutants-draw model clean format format-check \
         lint-verilator lint-slang test-verilator test-icarus test-sim test-gate test-gate-sim \
-        fault-copies
+        fault-copies review-faults review-faults-bare
 
 all: lint test elab
 
@@ -118,6 +118,16 @@ test-gate-sim: | $(BUILD)
 fault-copies: | $(BUILD)
 	python3 dv/faults/run_fault_copies.py --table dv/faults/faults.tsv --work $(BUILD)/faults \
 	    --jobs $(JOBS) --top-run "$(MUTANT_TOP_RUN)"
+
+# Critical design review rows, each test run on a copy with the row's fix taken out (outside CI)
+REVIEW_FAULTS = python3 dv/faults/run_review_faults.py --table dv/faults/review_faults.tsv \
+    --jobs $(JOBS) --top-run "$(MUTANT_TOP_RUN)" --gate-run "$(MUTANT_GATE_RUN)"
+
+review-faults: | $(BUILD)
+	$(REVIEW_FAULTS) --work $(BUILD)/review-faults
+
+review-faults-bare: | $(BUILD)
+	$(REVIEW_FAULTS) --work $(BUILD)/review-faults-bare --without-checkers
 
 # Structural checks of the whole design
 elab: | $(BUILD)
