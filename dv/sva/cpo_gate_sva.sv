@@ -73,7 +73,6 @@ module cpo_gate_sva #(
     input logic [$clog2(LINES):0] ack_ptr,
     input logic [LINES-1:0] line_valid_reg,
     input logic [LINES-1:0] line_open_reg,
-    input logic alloc,
     input logic full,
     input logic free_go,
     input logic [LINES-1:0] fwd_held_lines,
@@ -83,8 +82,7 @@ module cpo_gate_sva #(
 
     localparam int IDX_W = $clog2(LINES);
     localparam int PTR_W = IDX_W + 1;
-    localparam int OPEN_LIMIT = LINES * `CPO_GATE_OPEN_LIMIT / `CPO_LINES;
-    localparam int RESERVE = LINES - OPEN_LIMIT;
+    localparam int SPEC_OPEN_LIMIT = LINES * 11 / 16;
 
     default clocking cb @(posedge clk);
     endclocking
@@ -193,37 +191,36 @@ module cpo_gate_sva #(
     assert property (free_go |-> (to_ack != '0 || (m_axi_bvalid && !pass_reg)) &&
         !fwd_held_lines[head_reg[IDX_W-1:0]] && !read_held_lines[head_reg[IDX_W-1:0]]);
 
-    a_job_line_kept :
-    assert property (!gate_discard |-> (fwd_held_lines & ~line_valid_reg) == '0);
-
-    // Count stores that arrive once the open limit is reached. An earlier trigger
-    // (watermark, device access) leaves more room than the reserve, so it starts no count.
-    logic [PTR_W-1:0] late_stores;
-    logic due_seen;
+    // Check a line that a job still has to read stays valid
+    // A discard clears the open lines at the end of its first cycle, and a job drops them from
+    // its map one edge later. So only in the cycle after a discard starts may a held line be
+    // invalid, and then only a line that was open.
     logic discard_seen;
-    logic due;
-
-    assign due = open_count >= PTR_W'(OPEN_LIMIT);
+    logic discard_freeing;
+    logic [LINES-1:0] open_before;
 
     always @(posedge clk) begin
-        discard_seen <= gate_discard;
-        if (!rst_n || epoch_commit || (gate_discard && !discard_seen)) begin
-            late_stores <= '0;
-            due_seen <= 1'b0;
+        if (!rst_n) begin
+            discard_seen <= 1'b0;
+            discard_freeing <= 1'b0;
         end else begin
-            due_seen <= due_seen || due;
-            if (alloc && (due_seen || due) && (late_stores != '1)) begin
-                late_stores <= late_stores + 1'b1;
-            end
+            discard_seen <= gate_discard;
+            discard_freeing <= gate_discard && !discard_seen;
         end
+        open_before <= line_open_reg;
     end
 
-    // Check open lines plus late stores stay within the buffer
-    a_open_within_limit :
-    assert property (lock_active |-> open_count <= PTR_W'(OPEN_LIMIT) + late_stores);
+    a_job_line_kept :
+    assert property (!discard_freeing |-> (fwd_held_lines & ~line_valid_reg) == '0);
 
-    a_late_stores_fit :
-    assert property (lock_active |-> late_stores <= PTR_W'(RESERVE));
+    a_job_line_discarded :
+    assert property (discard_freeing |-> (fwd_held_lines & ~line_valid_reg & ~open_before) == '0);
+
+    // Check the open limit requests a checkpoint
+    // The limit comes from the specification's formula, not from the RTL's own constant.
+    a_limit_requests :
+    assert property (lock_active && !gate_discard && open_count >= PTR_W'(SPEC_OPEN_LIMIT) |->
+        ##[0:4] (gate_ckpt_req || epoch_commit || gate_discard || !lock_active));
 
     // Check the drain keeps fabric write order
     logic [15:0] drain_outstanding;
@@ -374,7 +371,6 @@ bind cpo_gate cpo_gate_sva #(
     .ack_ptr(ack_ptr),
     .line_valid_reg(line_valid_reg),
     .line_open_reg(line_open_reg),
-    .alloc(alloc),
     .full(full),
     .free_go(free_go),
     .fwd_held_lines(fwd_held_lines),

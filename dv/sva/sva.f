@@ -11,6 +11,7 @@ dv/sva/cpo_gate_drain_sva.sv
 dv/sva/cpo_gate_fwd_sva.sv
 dv/sva/cpo_gate_intake_sva.sv
 dv/sva/cpo_gate_read_sva.sv
+dv/sva/cpo_gate_reserve_sva.sv
 dv/sva/cpo_gate_sva.sv
 dv/sva/cpo_log_sva.sv
 dv/sva/cpo_pick_lowest_sva.sv
