@@ -49,8 +49,8 @@ module cpo_gate_reserve_sva #(
     assign open_count = tail_ptr - commit_ptr;
     assign requested = lock_active && !gate_discard && settle == '0 && (ckpt_req || gate_ckpt_req);
 
-    // Ignore the gate's request for 4 cycles after a commit or discard
-    // The request may take that long to fall, so a count started then would belong to no
+    // Ignore requests for 4 cycles after a commit or discard
+    // The gate's request may take that long to fall, so a count started then would belong to no
     // checkpoint. A new request in those cycles starts its count up to 4 stores late.
     always @(posedge clk) begin
         if (!rst_n || epoch_commit || gate_discard || !lock_active) begin
