@@ -202,3 +202,126 @@ and run at LINES = 256 and LINES = 8.
      - major
      - A primary W beat bypasses the order queue while the queue is empty.
      - ``stream_skew1``, ``stream_skew16``, ``stream_forward``.
+
+Tests run without the fix
+-------------------------
+
+A test that names a review row should fail once the row's fix is taken out. For
+every critical row whose fix is a few RTL lines, ``dv/faults/review_faults.tsv``
+holds a deliberate test bug that takes the fix out of a copy of ``rtl/``. Rows of
+the table with the same fault id are applied together, and the first of them
+lists the tests to run. The product itself is never switched or changed.
+
+``make review-faults`` runs every listed test once on its fault's copy, in the
+simulator and with the bound assertion checkers, and ``make review-faults-bare``
+runs the same tests without the checkers, so you can tell which failures come
+from the testbench's own checks. Neither target is part of CI. A fault is shown
+when at least one of its tests fails on the copy, and the runner fails if a fault
+is not shown or a run could not finish. A wall-clock time-out is never counted as
+a failure of the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 25 35 35
+
+   * - Row
+     - Fault in the copy
+     - With the checkers
+     - Without the checkers
+   * - 1
+     - The intake keeps the youngest line of the first ID and lets a write of
+       that ID merge into it after another ID has allocated a younger line
+       (three lines of ``cpo_gate_intake.v``).
+     - ``gate.merge_youngest`` (both sizes) and ``forward_versions`` fail on
+       ``a_youngest_is_last``.
+     - All three fail on their own checks: ``gate.merge_youngest`` on the
+       fabric's bytes ("byte 8: cc, expected aa") at 256 lines and on the
+       trigger point at 8, ``forward_versions`` on the reference model's
+       prediction of a drained line.
+   * - 2
+     - (a) Normal lines drain under their own ID instead of ID 0.
+     - ``gate.cross_id_order`` (both sizes) fails on its own check ("drained
+       AW id 1 ..., expected id 0"). ``cross_id_order`` fails on
+       ``a_normal_line_id``.
+     - All three fail on their own checks. ``cross_id_order`` fails on the
+       reference model's prediction of a drained line.
+   * - 2
+     - (b) A device line issues without waiting for the B of every older line.
+     - ``gate.device_write_order`` (both sizes), ``cross_id_order`` and
+       ``doorbell_status`` fail on ``a_device_alone``.
+     - ``gate.device_write_order`` (both sizes) and ``cross_id_order`` fail on
+       their own checks. ``doorbell_status`` passes, because it checks a
+       device read against older device writes, not two writes.
+   * - 2
+     - (c) Younger lines issue while a device line waits for its B.
+     - ``gate.device_write_order`` (both sizes) fails on its own check ("line
+       issued while a device line waits for its B"). ``cross_id_order`` and
+       ``doorbell_status`` fail on ``a_nothing_passes_device_line``.
+     - The same as (b): ``doorbell_status`` passes, the other three fail.
+   * - 3
+     - A commit frees every log entry, including the read that the drained
+       cores still wait on (one line of ``cpo_log.v``).
+     - ``slow_device_ckpt`` fails on ``a_commit_keeps_waiting``.
+       ``device_checkpoint`` and ``device_replay`` pass.
+     - All three pass, so the testbench alone does not show the row.
+   * - 4
+     - The delay line starts recording at the end of the restore instead of
+       at the flush request (two lines of ``cpo_seq.v``).
+     - ``rollback_budget_64``, ``rollback_budget_512``,
+       ``rollback_checker_only`` and ``rollback_primary_only`` fail on
+       ``a_line_b_filled``.
+     - All four fail, but on a lost release or a missed mode change, not on
+       the time budget.
+   * - 6
+     - The open limit is 192 lines, as first planned, which leaves a reserve
+       of 64 (``cpo_defs.vh``).
+     - ``gate.watermark`` and ``gate.open_limit`` (both sizes) fail on their
+       own check of the trigger point. ``watermark_100`` and
+       ``full_gate_device_read`` fail on ``a_open_and_late_fit`` and
+       ``a_limit_requests``. ``watermark_25`` passes.
+     - The same as with the checkers. ``watermark_100`` ends in a drain time-out
+       with a fault raised and 262 lines in use, which is the case of row 6.
+   * - 7
+     - A response that the gate makes itself no longer waits for older reads
+       of the same ID (one line of ``cpo_gate_fwd.v``).
+     - ``gate.device_read_order`` (both sizes) fails on its own per-ID order
+       check ("read id 9 beat 0 RLAST 1, length 4").
+     - The same as with the checkers.
+   * - 12
+     - A held device read waits skew + 3 cycles instead of skew + 4 (one line
+       of ``cpo_gate_dev.v``).
+     - ``gate.device_read_hold`` (both sizes) and
+       ``review_device_addr_flip`` fail on ``a_hold_in_lock``.
+       ``gate.discard_state`` passes.
+     - All four pass, so the testbench alone does not show the row.
+
+Row 4 is only partly covered by its fault. The responder that answers the
+checker's outstanding requests is a unit of its own (``cpo_chk_responder``), so
+taking it out is an architectural change, not a few lines, and no fault was
+made for it. Row 7 is covered for the ordering of the gate's own responses only.
+The side slot that lets normal reads pass a held device read is a module of its
+own (``cpo_gate_dev``) and was not taken out. The core's side of rows 3 and 6 (a
+drained core keeps its waiting device load un-retired, and a drain discards
+un-retired work) lives in the core models of the testbench, not in the RTL, so
+it has no fault either.
+
+Every fault is shown with the checkers. Without them, rows 3 and 12 are not
+shown, and the other rows are. The tests that pass on their copy do so for these
+reasons:
+
+* ``device_checkpoint`` and ``device_replay`` send each held device read to the
+  fabric only after the checkpoint it forced has committed, so its R always
+  lands in the new epoch and the kept entry is never needed.
+  ``slow_device_ckpt`` does reach a commit with a device read at the fabric, but
+  its 300-cycle device latency returns the R after the commit, not during the
+  compare, which is the case that row 3 describes.
+* ``watermark_25`` accepts a checkpoint start up to 16 lines past its
+  watermark, and 25 percent of 192 lines (48) is within 16 lines of 25 percent
+  of 176 (44).
+* ``gate.discard_state`` checks the answer to a read that a rollback overtook,
+  not the length of the hold.
+* ``gate.device_read_hold`` and ``review_device_addr_flip`` do not measure the
+  hold, and only ``a_hold_in_lock`` sees a hold one cycle short. At the top
+  level the flipped read is still stopped in time.
+* ``doorbell_status`` checks that a device read waits for older device writes,
+  which faults 2b and 2c leave in place.
