@@ -102,7 +102,7 @@ def main():
     parser.add_argument("--without-checkers", action="store_true",
                         help="run without the bound assertion checkers")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1800)
     args = parser.parse_args()
 
     faults = read_faults(args.table)
