@@ -306,7 +306,7 @@ un-retired work) lives in the core models of the testbench, not in the RTL, so
 it has no fault either.
 
 Every fault is shown with the checkers. Without them, rows 3 and 12 are not
-shown, and the other rows are. The tests that pass on their copy do so for these
+shown and the other rows are, so ``make review-faults-bare`` fails today. The tests that pass on their copy do so for these
 reasons:
 
 * ``device_checkpoint`` and ``device_replay`` send each held device read to the
