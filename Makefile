@@ -23,7 +23,7 @@ include formal/formal.mk
 
 .PHONY: all lint test elab mutants mutants-draw model clean format format-check \
         lint-verilator lint-slang test-verilator test-icarus test-sim test-gate test-gate-sim \
-        fault-copies
+        fault-copies review-faults review-faults-bare
 
 all: lint test elab
 
@@ -67,10 +67,9 @@ lint-slang:
 # Self-checking tests
 test: test-sim test-gate-sim test-verilator test-gate test-icarus fault-copies
 
-$(BUILD)/vl/Vtb_top: $(shell cat $(RTL_F) $(SVA_F) $(TB_F) 2>/dev/null | grep -v '^[-+]') $(wildcard rtl/*.vh dv/tb/*.svh) dv/tb/verilator_opt.mk
+$(BUILD)/vl/Vtb_top: $(shell cat $(RTL_F) $(SVA_F) $(TB_F) 2>/dev/null | grep -v '^[-+]') $(wildcard rtl/*.vh dv/tb/*.svh)
 	@echo "test: building the top-level testbench with verilator"
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
-	    -MAKEFLAGS "-f $(CURDIR)/dv/tb/verilator_opt.mk" \
 	    -Irtl -Idv/tb -f $(RTL_F) -f $(SVA_F) -f $(TB_F) --top-module tb_top \
 	    --Mdir $(BUILD)/vl -o Vtb_top > $(BUILD)/vl.build.log 2>&1 || \
 	    (tail -40 $(BUILD)/vl.build.log; exit 1)
@@ -118,6 +117,16 @@ test-gate-sim: | $(BUILD)
 fault-copies: | $(BUILD)
 	python3 dv/faults/run_fault_copies.py --table dv/faults/faults.tsv --work $(BUILD)/faults \
 	    --jobs $(JOBS) --top-run "$(MUTANT_TOP_RUN)"
+
+# Critical design review rows, each test run on a copy with the row's fix taken out (outside CI)
+REVIEW_FAULTS = python3 dv/faults/run_review_faults.py --table dv/faults/review_faults.tsv \
+    --jobs $(JOBS) --top-run "$(MUTANT_TOP_RUN)" --gate-run "$(MUTANT_GATE_RUN)"
+
+review-faults: | $(BUILD)
+	$(REVIEW_FAULTS) --work $(BUILD)/review-faults
+
+review-faults-bare: | $(BUILD)
+	$(REVIEW_FAULTS) --work $(BUILD)/review-faults-bare --without-checkers
 
 # Structural checks of the whole design
 elab: | $(BUILD)
