@@ -592,6 +592,8 @@ module tb_top;
   task automatic helper_call(input [4:0] op, input integer arg0, input integer arg1,
                              input integer arg2, input integer arg3);
     begin
+      // Queue behind a call from another fork branch
+      while (svc_valid === 1'b1) @(svc_valid);
       svc_op = op;
       svc_arg[0] = arg0;
       svc_arg[1] = arg1;
