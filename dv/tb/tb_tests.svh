@@ -919,6 +919,7 @@ endtask
 `include "tb_tests_review.svh"
 `include "tb_tests_extra.svh"
 `include "tb_tests_cover.svh"
+`include "tb_tests_device.svh"
 
 task automatic run_base_test(output reg found);
   integer argument;

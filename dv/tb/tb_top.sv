@@ -580,6 +580,14 @@ module tb_top;
     groups_done = groups_done + 1;
   end
 
+  initial begin : device_tests
+    reg found;
+    wait (tests_start === 1'b1);
+    run_device_test(found);
+    if (found) tests_found = tests_found + 1;
+    groups_done = groups_done + 1;
+  end
+
   // Hand a composite helper to the helper service and wait for it to finish
   task automatic helper_call(input [4:0] op, input integer arg0, input integer arg1,
                              input integer arg2, input integer arg3);
@@ -844,7 +852,7 @@ module tb_top;
     $display("TEST %0s seed %0d", test_name, seed);
     start_test(test_name == "random_state");
     tests_start = 1'b1;
-    wait (groups_done == 6);
+    wait (groups_done == 7);
     if (tests_found == 0) fail("unknown test name");
     final_checks(check_device_pops);
     test_end(1'b1, "");
