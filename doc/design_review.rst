@@ -48,7 +48,11 @@ and run at LINES = 256 and LINES = 8.
        and ``device_replay`` (divergence in a later epoch, device pops checked
        against committed loads by the reference model), and
        ``slow_device_ckpt`` (a slow device read across an interval
-       checkpoint, then divergence, every pop counted).
+       checkpoint, then divergence, every pop counted), and
+       ``device_compare_replay`` (the device latency swept until a device R
+       reaches the fabric after both drain acks and before the commit, then
+       divergence once the held load has retired, with the replayed value and
+       the device pops checked).
    * - 4
      - A diverged checker issues an AR the primary never made and its flush
        never completes. The primary's last responses reach the checker after
@@ -129,9 +133,10 @@ and run at LINES = 256 and LINES = 8.
      - In lock mode a device read is held at least skew + 4 cycles after it is
        taken (the protocol model showed skew + 3 to be one cycle short). A
        rollback meanwhile answers it with zero data.
-     - ``gate.device_read_hold``, ``gate.discard_state`` and
+     - ``gate.device_read_hold``, ``gate.discard_state``,
        ``review_device_addr_flip`` (a flipped device address at skew 16 pops
-       nothing and is recovered).
+       nothing and is recovered) and ``device_hold_skews`` (the hold from the
+       primary's AR to the fabric port, measured at skew 1, 2 and 16).
    * - 13
      - In split mode a drained core keeps an issued device load un-retired, so
        an entry copies a state that is waiting on a read.
@@ -261,9 +266,13 @@ a failure of the test.
    * - 3
      - A commit frees every log entry, including the read that the drained
        cores still wait on (one line of ``cpo_log.v``).
-     - ``slow_device_ckpt`` fails on ``a_commit_keeps_waiting``.
-       ``device_checkpoint`` and ``device_replay`` pass.
-     - All three pass, so the testbench alone does not show the row.
+     - ``slow_device_ckpt`` and ``device_compare_replay`` fail on
+       ``a_commit_keeps_waiting``. ``device_checkpoint`` and
+       ``device_replay`` pass.
+     - ``device_compare_replay`` fails on its own checks. The replayed load
+       gets the next FIFO value (0xd000000000000004 where the first read gave
+       0xd000000000000003), and the device is popped 15 times for 14
+       committed device loads. The other three pass.
    * - 4
      - The delay line starts recording at the end of the restore instead of
        at the flush request (two lines of ``cpo_seq.v``).
@@ -290,10 +299,10 @@ a failure of the test.
    * - 12
      - A held device read waits skew + 3 cycles instead of skew + 4 (one line
        of ``cpo_gate_dev.v``).
-     - ``gate.device_read_hold`` (both sizes) and
-       ``review_device_addr_flip`` fail on ``a_hold_in_lock``.
+     - ``gate.device_read_hold`` (both sizes), ``review_device_addr_flip``
+       and ``device_hold_skews`` fail on ``a_hold_in_lock``.
        ``gate.discard_state`` passes.
-     - All four pass, so the testbench alone does not show the row.
+     - All five pass, so the testbench alone does not show the row.
 
 Row 4 is only partly covered by its fault. The responder that answers the
 checker's outstanding requests is a unit of its own (``cpo_chk_responder``), so
@@ -305,16 +314,21 @@ drained core keeps its waiting device load un-retired, and a drain discards
 un-retired work) lives in the core models of the testbench, not in the RTL, so
 it has no fault either.
 
-Every fault is shown with the checkers. Without them, rows 3 and 12 are not
-shown and the other rows are, so ``make review-faults-bare`` fails today. The tests that pass on their copy do so for these
-reasons:
+Every fault is shown with the checkers. Without them, row 12 is not shown and
+the other rows are, so ``make review-faults-bare`` fails today. The results of
+rows 3 and 12 above come from the runner with ``--only 3,12``, with and without
+``--without-checkers``, on seed 1. ``device_compare_replay`` also fails on its
+copy at seeds 2 and 3, and both new tests pass on the design at seeds 1 to 3
+(``device_compare_replay`` also at seed 4). The tests that pass on their copy
+do so for these reasons:
 
 * ``device_checkpoint`` and ``device_replay`` send each held device read to the
   fabric only after the checkpoint it forced has committed, so its R always
   lands in the new epoch and the kept entry is never needed.
   ``slow_device_ckpt`` does reach a commit with a device read at the fabric, but
   its 300-cycle device latency returns the R after the commit, not during the
-  compare, which is the case that row 3 describes.
+  compare, which is the case that row 3 describes. ``device_compare_replay``
+  reaches that case with 512 state words and a 120-cycle device latency.
 * ``watermark_25`` accepts a checkpoint start up to 16 lines past its
   watermark, and 25 percent of 192 lines (48) is within 16 lines of 25 percent
   of 176 (44).
@@ -323,5 +337,15 @@ reasons:
 * ``gate.device_read_hold`` and ``review_device_addr_flip`` do not measure the
   hold, and only ``a_hold_in_lock`` sees a hold one cycle short. At the top
   level the flipped read is still stopped in time.
+* ``device_hold_skews`` measures the hold at the ports, from the cycle the
+  primary's port takes the AR to the first cycle of ARVALID at the fabric port.
+  It reads skew + 10 cycles on the design and skew + 9 on the copy, at every
+  skew, so both meet the specification's skew + 4. The specification counts
+  the hold from the AR but gives no latency for the path from the core port to
+  the fabric port, so the six cycles beyond skew + 4 seen at the ports can't
+  be checked there, and a hold one cycle short goes unseen.
+  A comparator flag comes at most skew + 3 cycles after the AR at the port, so
+  the copy still stops a faulty read, which is also why
+  ``review_device_addr_flip`` recovers on it.
 * ``doorbell_status`` checks that a device read waits for older device writes,
   which faults 2b and 2c leave in place.
