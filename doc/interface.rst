@@ -625,6 +625,15 @@ swap, the retry count clears, CNT_CKPT counts, and the primary's ``drain_req``
 falls in cycle T (the checker's at T + skew). A mismatching word ends the
 compare and starts a rollback.
 
+The compare result is known three cycles after the last pair of state words is
+read, and the commit takes effect one cycle later, in the primary's release
+cycle T (in an exit, in the cycle in which the checker's ``flush_req`` rises). A
+comparator mismatch flagged before the commit cancels it and starts a rollback,
+even when every state word matched, and an exit then repeats its checkpoint. A
+mismatch flagged from the commit on belongs to the next epoch. After a
+checkpoint it rolls back to the image just committed while the committed lines
+still drain. In an exit the comparator is already off.
+
 Rollback
 ~~~~~~~~
 
@@ -1483,6 +1492,10 @@ Requests that meet
    * - A comparator mismatch during a checkpoint compare.
      - The rollback starts from whichever mismatch comes first. The other is
        ignored.
+   * - A comparator mismatch flagged after every state word matched but
+       before the commit.
+     - The commit is cancelled and the rollback runs, so the epoch is
+       discarded (see `Checkpoint`_).
    * - A checkpoint trigger and an exit request.
      - The exit runs, and its checkpoint serves the trigger.
    * - A device read and a checkpoint with a full gate.
