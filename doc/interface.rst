@@ -642,7 +642,7 @@ checkpoint compare. Its steps are:
    lines are cleared at the flush request and record the primary's held inputs
    from then on. The pair waits for both ``flush_ack``.
 4. The active image is written into both cores at once, one word a cycle, for
-   words 0 to N-1.
+   words 0 to N-1. A fault stops the restore (see `Fault and fault clear`_).
 5. Release as in an entry: the primary's ``drain_req`` falls in cycle T and the
    checker's in T + skew. The gate leaves discard state and the device-read log
    replays.
@@ -677,12 +677,48 @@ was in lock mode the open epoch is discarded. Both cores are held with
 is written (see `Faults`_). A queued mode request is dropped. The gate keeps
 draining committed lines.
 
+A fault is raised in the cycle in which the pair's sequencer detects it, called
+cycle r here. The pair is in ``CPO_PH_FAULT`` from cycle r + 1, and the record
+and ``fault_o`` show the fault from cycle r + 2. A drained write whose B with
+SLVERR or DECERR is taken at the pair's fabric port in cycle b raises its fault
+in cycle b + 2.
+
 Writing 1 to FAULT_CLEAR while the pair is in ``CPO_PH_FAULT`` clears the fault
-record and runs the fault-clear sequence. Both cores are confirmed drained,
-flushed, their control words cleared, the primary's PC written with PBOOT and
-the checker's with BOOT (both taken when the clear started), and both cores are
-released in the same cycle in split mode. ``fault_o`` returns to 2'b01 in the
-cycle after the clear write, unless the other pair holds a fault record.
+record and runs the fault-clear sequence. Both cores are confirmed drained and
+flushed. Then word 0 (the PC) is written with PBOOT in the primary and BOOT in
+the checker (both taken when the clear started), word 512 (the control word) is
+written with 0 in both, and both cores are released in the same cycle in split
+mode. ``fault_o`` returns to 2'b01 in the cycle after the clear write, unless
+the other pair holds a fault record. The clear does not change the event
+counters (CNT_CKPT to CNT_SELFTEST).
+
+The register file takes a FAULT_CLEAR write whose access phase is in cycle t
+only when the pair is in ``CPO_PH_FAULT`` in cycle t and no fault is raised in
+cycle t - 1 or cycle t. In those two cycles a new fault has not yet reached the
+record, so a clear that is taken removes exactly the faults that the record
+holds. For a fault raised in cycle r in any other phase, the first access phase
+in which a clear is taken is in cycle r + 2, the cycle in which ``fault_o``
+turns 2'b10 when no record was held before. For a drained write's error
+response taken in cycle b, that is cycle b + 4.
+
+When a FAULT_CLEAR write meets a new fault in this way, the fault wins. The
+write gets PSLVERR and has no other effect. The record keeps its first fault
+(FAULT_CAUSE and FAULT_DETAIL unchanged), FAULT_COUNT counts the new fault,
+``fault_o`` stays 2'b10, and the pair stays in ``CPO_PH_FAULT`` until a later
+FAULT_CLEAR is taken. CNT_REFUSED does not count a refused clear. A fault raised
+after the clear has been taken, while the fault-clear sequence runs, sends the
+pair back to ``CPO_PH_FAULT`` with a new record, as in any other phase.
+
+A fault raised during ``CPO_PH_RB_RESTORE`` stops the restore. On each state
+port, a write presented in cycle r + 1 is held until the core takes it, and no
+further image word is presented from cycle r + 2 on. The restore has then
+written words 0 to j of the active image into both cores, each once and in
+order, for some j below IMAGE_WORDS (no word if the fault came before the
+first). The fault-clear sequence leaves ``CPO_PH_FC_DRAIN`` only when both
+cores are drained and both have taken the last restore write, so the clear's
+first state-port write (word 0 with the boot address) follows every restore
+write. After the clear each core holds its boot address in word 0 and 0 in
+word 512, whatever part of the image the restore had written.
 
 Release timing and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1222,8 +1258,9 @@ nothing changes, for:
 * a MODE_REQ value other than 0 or 1;
 * a MODE_REQ write that the pair can't take (queue full or fault mode), which is
   counted in CNT_REFUSED;
-* a FAULT_CLEAR write while the pair is not in ``CPO_PH_FAULT``, or of any
-  value other than 1.
+* a FAULT_CLEAR write while the pair is not in ``CPO_PH_FAULT``, in the cycle
+  a fault is raised or the cycle after (see `Fault and fault clear`_), or of
+  any value other than 1.
 
 Reads of FAULT_CLEAR return 0 without an error. Shadowed
 settings keep two copies. A write updates the written copy, which reads back,
@@ -1478,6 +1515,13 @@ Requests that meet
        write until it is empty (see `After an exit`_).
    * - FAULT_CLEAR in any phase other than ``CPO_PH_FAULT``.
      - Refused with PSLVERR.
+   * - FAULT_CLEAR in the cycle a new fault is raised, or the cycle after.
+     - The fault wins. The write gets PSLVERR, the record keeps its first fault
+       and counts the new one, and the pair stays in ``CPO_PH_FAULT``.
+   * - A fault during a rollback's restore, then FAULT_CLEAR.
+     - The restore stops after the write presented in the cycle after the
+       fault. The clear's state-port writes start only once both cores have
+       taken that write.
    * - An interrupt level that changes in the release cycle.
      - It reaches the primary in cycle T and the checker in T + skew.
    * - A comparator mismatch during a checkpoint compare.
