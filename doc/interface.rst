@@ -586,7 +586,12 @@ the class's field in the TIMEOUT register.
 
 A phase that has lasted 2^k cycles without reaching its end condition, where k
 is its class's TIMEOUT field, raises a fatal fault with the cause of its class
-no later than 2^k + 4 cycles after the phase began.
+no later than 2^k + 4 cycles after the phase began. An entry copies and
+verifies the image in the single phase ``CPO_PH_EN_COPY``, so the state-class
+timeout must exceed 2N + 64 cycles (2^11 for N = 512). A shorter one ends every
+entry in a fault with cause ``CPO_CAUSE_TMO_STATE``. A checkpoint compare or a
+restore at one word a cycle is therefore never cut short by the timeout, unless
+a core stops taking or answering state requests.
 
 Entry
 ~~~~~
