@@ -26,6 +26,7 @@ module cpo_seq_formal #(
     input logic ckpt_match,
     input logic [`CPO_IMG_W-1:0] ckpt_fail_word,
     input logic ckpt_restore_done,
+    input logic restore_busy,
     input logic gate_empty,
     input logic gate_write_error,
     input logic log_fault,
@@ -44,6 +45,7 @@ module cpo_seq_formal #(
     localparam int PHASE_AGE_W = $clog2(PHASE_MAX + 2);
 
     wire mode_req_ready;
+    wire clear_ready;
     wire cfg_load;
     wire drain_req_p;
     wire drain_req_c;
@@ -81,6 +83,7 @@ module cpo_seq_formal #(
         .mode_req_mode(mode_req_mode),
         .mode_req_ready(mode_req_ready),
         .fault_clear(fault_clear),
+        .clear_ready(clear_ready),
         .cfg_tmo_log({4{TMO_LOG[`CPO_TMO_LOG_W-1:0]}}),
         .cfg_load(cfg_load),
         .core_drain_ack(core_drain_ack),
@@ -113,6 +116,7 @@ module cpo_seq_formal #(
         .ckpt_restore_done(ckpt_restore_done),
         .rb_start(rb_start),
         .retry_exceeded(retry_exceeded),
+        .restore_busy(restore_busy),
         .gate_empty(gate_empty),
         .gate_write_error(gate_write_error),
         .log_fault(log_fault),
@@ -144,7 +148,7 @@ module cpo_seq_formal #(
     // Register file rules
     always @(*) begin
         if (mode_req_valid) assume (mode_req_mode == `CPO_MODE_SPLIT || mode_req_mode == `CPO_MODE_LOCK);
-        if (fault_clear) assume (st_phase == `CPO_PH_FAULT);
+        if (fault_clear) assume (clear_ready);
     end
 
     // Retry count kept by the checkpoint unit

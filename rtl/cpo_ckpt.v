@@ -28,6 +28,7 @@ module cpo_ckpt #(
     input wire rb_start,
     input wire ckpt_abort,
     output wire retry_exceeded,
+    output wire restore_busy,
     input wire img_we,
     // The image index never reaches the top bit, which only counts 512 words.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -387,7 +388,7 @@ module cpo_ckpt #(
         ram_read = 1'b0;
 
         // Keep a restore that arrives while reads still drain
-        restore_pending_next = (restore_pending_reg || ckpt_restore) && lock_active;
+        restore_pending_next = (restore_pending_reg || ckpt_restore) && lock_active && !ckpt_abort;
 
         case (state_reg)
             STATE_IDLE: begin
@@ -399,7 +400,7 @@ module cpo_ckpt #(
                     issue_index_next[1] = {IW{1'b0}};
                     issue_open_next = 2'b11;
                     pair_index_next = {IW{1'b0}};
-                end else if (ckpt_restore || (restore_pending_reg && lock_active)) begin
+                end else if ((ckpt_restore || (restore_pending_reg && lock_active)) && !ckpt_abort) begin
                     state_next = STATE_RESTORE;
                     restore_pending_next = 1'b0;
                     last_index_next = cfg_img_words - IW_ONE;
@@ -437,7 +438,7 @@ module cpo_ckpt #(
 
             default: begin
                 // Read the next word once the current one is taken by both cores
-                if (read_open_reg && (!out_valid_reg || word_done)) begin
+                if (read_open_reg && !ckpt_abort && (!out_valid_reg || word_done)) begin
                     ram_read = 1'b1;
                     read_index_next = read_index_reg + 1'b1;
                     read_open_next = (read_index_reg != last_index_reg);
@@ -447,9 +448,19 @@ module cpo_ckpt #(
                 end else if (word_done) begin
                     out_valid_next = 1'b0;
                 end
+
+                // Stop on a fault, keeping a presented word until both cores take it
+                if (ckpt_abort) begin
+                    read_open_next = 1'b0;
+                end
+
                 if (word_done && (out_index_reg == last_index_reg)) begin
                     state_next = STATE_IDLE;
                     restore_done_next = 1'b1;
+                    out_valid_next = 1'b0;
+                end else if (!read_open_reg && (!out_valid_reg || word_done)) begin
+                    // End a stopped restore without its done pulse
+                    state_next = STATE_IDLE;
                     out_valid_next = 1'b0;
                 end
             end
@@ -549,5 +560,6 @@ module cpo_ckpt #(
     assign epoch_commit = commit_now;
     assign ckpt_restore_done = restore_done_reg;
     assign retry_exceeded = retry_exceeded_reg;
+    assign restore_busy = (state_reg == STATE_RESTORE);
 
 endmodule

@@ -127,6 +127,7 @@ module cpo_pair #(
     input wire [`CPO_MODE_W-1:0] mode_req_mode,
     output wire mode_req_ready,
     input wire fault_clear,
+    output wire clear_ready,
 
     // Status
     output wire [`CPO_MODE_W-1:0] st_mode,
@@ -221,6 +222,7 @@ module cpo_pair #(
     wire ckpt_restore_done;
     wire rb_start;
     wire ckpt_abort;
+    wire restore_busy;
     wire retry_exceeded;
     wire epoch_commit;
 
@@ -360,6 +362,7 @@ module cpo_pair #(
         .mode_req_mode(mode_req_mode),
         .mode_req_ready(mode_req_ready),
         .fault_clear(fault_clear),
+        .clear_ready(clear_ready),
         .cfg_tmo_log(cfg_tmo_log),
         .cfg_load(cfg_load),
         .core_drain_ack(core_drain_ack),
@@ -393,6 +396,7 @@ module cpo_pair #(
         .rb_start(rb_start),
         .ckpt_abort(ckpt_abort),
         .retry_exceeded(retry_exceeded),
+        .restore_busy(restore_busy),
         .gate_empty(gate_empty),
         .gate_write_error(gate_write_error),
         .log_fault(log_fault),
@@ -628,6 +632,7 @@ module cpo_pair #(
         .rb_start(rb_start),
         .ckpt_abort(ckpt_abort),
         .retry_exceeded(retry_exceeded),
+        .restore_busy(restore_busy),
         .img_we(img_we),
         .img_addr(img_addr),
         .img_wdata(img_wdata),

@@ -38,6 +38,7 @@ module cpo_regs (
     output wire [2*`CPO_MODE_W-1:0] mode_req_mode,
     input wire [1:0] mode_req_ready,
     output wire [1:0] fault_clear,
+    input wire [1:0] clear_ready,
 
     // Pair status
     input wire [2*`CPO_MODE_W-1:0] st_mode,
@@ -408,7 +409,9 @@ module cpo_regs (
             assign mode_accept = mode_write && mode_req_ready[pair];
             assign mode_refuse = mode_write && !mode_req_ready[pair];
             assign clear_write = pair_write && (offset_reg == `CPO_REG_FAULT_CLEAR);
-            assign in_fault = (st_mode[pair*`CPO_MODE_W+:`CPO_MODE_W] == `CPO_MODE_FAULT);
+            // Refuse a clear that meets a fault the record has not taken yet
+            assign in_fault = (st_mode[pair*`CPO_MODE_W+:`CPO_MODE_W] == `CPO_MODE_FAULT) &&
+                clear_ready[pair];
             assign clear_accept = clear_write && in_fault && pwdata[0];
             assign clear_refuse = clear_write && !in_fault;
             assign pair_refused[pair] = mode_refuse || clear_refuse;
@@ -522,11 +525,8 @@ module cpo_regs (
             end
 
             // Keep the first fault since the last clear
-            // A fault reported in the cycle of an accepted clear is kept as the
-            // first fault of the new record.
             assign fault_valid[pair] = fault_valid_reg;
-            assign fault_valid_next[pair] = clear_accept ? fault_event[pair] :
-                (fault_valid_reg || fault_event[pair]);
+            assign fault_valid_next[pair] = !clear_accept && (fault_valid_reg || fault_event[pair]);
 
             always @(posedge clk) begin
                 if (!rst_n) begin
@@ -537,11 +537,9 @@ module cpo_regs (
                 end else begin
                     fault_valid_reg <= fault_valid_next[pair];
                     if (clear_accept) begin
-                        fault_cause_reg <= fault_event[pair] ?
-                            fault_cause[pair*`CPO_CAUSE_W+:`CPO_CAUSE_W] : `CPO_CAUSE_NONE;
-                        fault_detail_reg <= fault_event[pair] ?
-                            fault_detail[pair*DATA_W+:DATA_W] : {DATA_W{1'b0}};
-                        fault_count_reg <= {{(DATA_W - 1) {1'b0}}, fault_event[pair]};
+                        fault_cause_reg  <= `CPO_CAUSE_NONE;
+                        fault_detail_reg <= {DATA_W{1'b0}};
+                        fault_count_reg  <= {DATA_W{1'b0}};
                     end else if (fault_event[pair]) begin
                         if (!fault_valid_reg) begin
                             fault_cause_reg  <= fault_cause[pair*`CPO_CAUSE_W+:`CPO_CAUSE_W];

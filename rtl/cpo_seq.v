@@ -11,6 +11,7 @@ module cpo_seq (
     input wire [`CPO_MODE_W-1:0] mode_req_mode,
     output wire mode_req_ready,
     input wire fault_clear,
+    output wire clear_ready,
 
     // Settings
     input wire [4*`CPO_TMO_LOG_W-1:0] cfg_tmo_log,
@@ -54,6 +55,7 @@ module cpo_seq (
     output wire rb_start,
     output wire ckpt_abort,
     input wire retry_exceeded,
+    input wire restore_busy,
 
     // Gate and log status
     input wire gate_empty,
@@ -276,7 +278,7 @@ module cpo_seq (
         fault_detail_now = phase_detail;
 
         // Count unit faults in fault mode too, because the gate keeps draining there. Such a
-        // fault wins over a clear in the same cycle, so its record leaves the pair in fault.
+        // fault refuses a clear in its own cycle and the next, so the pair stays in fault.
         if (cmp_selftest_fail) begin
             fault_now = 1'b1;
             fault_cause_now = `CPO_CAUSE_SELFTEST;
@@ -303,6 +305,10 @@ module cpo_seq (
             end
         end
     end
+
+    // Refuse a clear in the cycle a fault is raised and the next, because the record takes
+    // the fault only with fault_event. A clear taken then would drop the new fault unseen.
+    assign clear_ready = (phase_reg == `CPO_PH_FAULT) && !fault_now && !fault_event_reg;
 
     // Detect rollback triggers
     assign state_mismatch = (phase_reg == `CPO_PH_CK_COMPARE) && ckpt_done && !ckpt_match;
@@ -390,8 +396,8 @@ module cpo_seq (
             cmp_enable_next = 1'b0;
             freeze_next = 1'b1;
             align_cancel = 1'b1;
-            // Cancel a commit that the checkpoint unit still has pending
-            ckpt_abort_next = (phase_reg == `CPO_PH_CK_COMPARE);
+            // Stop the checkpoint unit's compare or restore and cancel a pending commit
+            ckpt_abort_next = 1'b1;
             fault_event_next = 1'b1;
             fault_cause_next = fault_cause_now;
             fault_detail_next = fault_detail_now;
@@ -576,7 +582,8 @@ module cpo_seq (
                 `CPO_PH_FC_DRAIN: begin
                     flush_req_p_next = flush_req_p_reg && !core_flush_ack[0];
                     flush_req_c_next = flush_req_c_reg && !core_flush_ack[1];
-                    if (both_drained) begin
+                    // Wait for a stopped restore to finish its last word before the clear writes
+                    if (both_drained && !restore_busy) begin
                         phase_next = `CPO_PH_FC_FLUSH;
                         flush_req_p_next = 1'b1;
                         flush_req_c_next = 1'b1;

@@ -141,6 +141,7 @@ module cpo_top #(
     wire [2*`CPO_MODE_W-1:0] mode_req_mode;
     wire [1:0] mode_req_ready;
     wire [1:0] fault_clear;
+    wire [1:0] clear_ready;
 
     // Pair status and events
     wire [2*`CPO_MODE_W-1:0] st_mode;
@@ -199,6 +200,7 @@ module cpo_top #(
         .mode_req_mode(mode_req_mode),
         .mode_req_ready(mode_req_ready),
         .fault_clear(fault_clear),
+        .clear_ready(clear_ready),
         .st_mode(st_mode),
         .st_phase(st_phase),
         .st_queued(st_queued),
@@ -330,6 +332,7 @@ module cpo_top #(
                 .mode_req_mode(mode_req_mode[p*`CPO_MODE_W+:`CPO_MODE_W]),
                 .mode_req_ready(mode_req_ready[p]),
                 .fault_clear(fault_clear[p]),
+                .clear_ready(clear_ready[p]),
                 .st_mode(st_mode[p*`CPO_MODE_W+:`CPO_MODE_W]),
                 .st_phase(st_phase[p*`CPO_PH_W+:`CPO_PH_W]),
                 .st_queued(st_queued[p]),

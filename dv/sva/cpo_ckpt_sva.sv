@@ -18,6 +18,7 @@ module cpo_ckpt_sva (
     input logic rb_start,
     input logic ckpt_abort,
     input logic retry_exceeded,
+    input logic restore_busy,
     input logic img_we,
     input logic compare_write,
     input logic ram_read,
@@ -48,6 +49,7 @@ module cpo_ckpt_sva (
 
     logic compare_open;
     logic restore_open;
+    logic restore_stopped;
     logic match_seen;
     logic active_seen;
     logic [`CPO_RETRY_W:0] retries;
@@ -65,9 +67,18 @@ module cpo_ckpt_sva (
             end
             if (ckpt_restore) begin
                 restore_open <= 1'b1;
-            end else if (ckpt_restore_done) begin
+            end else if (ckpt_restore_done || (restore_stopped && !restore_busy)) begin
                 restore_open <= 1'b0;
             end
+        end
+    end
+
+    // Note a fault until the next restore or compare
+    always @(posedge clk) begin
+        if (!rst_n || ckpt_restore || ckpt_start) begin
+            restore_stopped <= 1'b0;
+        end else if (ckpt_abort) begin
+            restore_stopped <= 1'b1;
         end
     end
 
@@ -110,6 +121,25 @@ module cpo_ckpt_sva (
 
     a_pulses :
     assert property ((ckpt_done |=> !ckpt_done) and(ckpt_restore_done |=> !ckpt_restore_done));
+
+    // Check a fault stops the restore after the word already presented
+    a_stop_no_read :
+    assert property (ckpt_abort || restore_stopped |-> !ram_read);
+
+    a_stop_holds_word :
+    assert property (
+        restore_stopped && ((ck_st_valid & ck_st_write) != 2'b00) |->
+        $past((ck_st_valid & ck_st_write) != 2'b00) && $stable(ck_st_addr));
+
+    a_stop_ends :
+    assert property (
+        ckpt_abort && (state_reg == STATE_RESTORE) |-> ##[1:RESTORE_WAIT] (state_reg == STATE_IDLE));
+
+    a_stop_not_restarted :
+    assert property (restore_stopped && !restore_busy |=> !restore_busy || $past(ckpt_restore));
+
+    a_busy_flag :
+    assert property (restore_busy == (state_reg == STATE_RESTORE));
 
     // Check the commit follows an accepted match by one cycle
     a_commit_after_match :
@@ -210,6 +240,10 @@ module cpo_ckpt_sva (
     c_compare_fault :
     cover property (ckpt_abort && compare_open);
 
+    c_restore_stopped :
+    cover property (ckpt_abort && (state_reg == STATE_RESTORE));
+    c_restore_stopped_held :
+    cover property (restore_stopped && ((ck_st_valid & ~ck_st_ready) != 2'b00));
     c_restore_latched :
     cover property (ckpt_restore && (state_reg != STATE_IDLE));
 
@@ -231,6 +265,7 @@ bind cpo_ckpt cpo_ckpt_sva u_ckpt_sva (
     .rb_start(rb_start),
     .ckpt_abort(ckpt_abort),
     .retry_exceeded(retry_exceeded),
+    .restore_busy(restore_busy),
     .img_we(img_we),
     .compare_write(compare_write),
     .ram_read(ram_read),

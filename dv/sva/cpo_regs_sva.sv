@@ -8,6 +8,7 @@ module cpo_regs_sva (
     input logic s_apb_psel,
     input logic s_apb_penable,
     input logic s_apb_pwrite,
+    input logic [`CPO_APB_ADDR_W-1:0] s_apb_paddr,
     input logic [`CPO_APB_DATA_W-1:0] s_apb_pwdata,
     input logic s_apb_pready,
     input logic s_apb_pslverr,
@@ -23,6 +24,7 @@ module cpo_regs_sva (
     input logic [2*`CPO_MODE_W-1:0] mode_req_mode,
     input logic [1:0] mode_req_ready,
     input logic [1:0] fault_clear,
+    input logic [1:0] clear_ready,
     input logic [2*`CPO_MODE_W-1:0] st_mode,
     input logic [1:0] fault_event,
     input logic [1:0] fault_o,
@@ -71,6 +73,13 @@ module cpo_regs_sva (
     assert property (fault_o == ((|fault_valid) ? `CPO_FAULT_FATAL : `CPO_FAULT_OK));
 
     for (genvar pair = 0; pair < 2; pair++) begin : g_pair
+        localparam logic [`CPO_APB_ADDR_W-1:0] CLEAR_ADDR =
+            `CPO_PAIR_BASE + pair * `CPO_PAIR_STRIDE + `CPO_REG_FAULT_CLEAR;
+
+        logic clear_access;
+
+        assign clear_access = access && s_apb_pready && s_apb_pwrite && (s_apb_paddr == CLEAR_ADDR);
+
         // Check the request and clear pulses
         a_mode_req_in_access :
         assert property ( mode_req_valid[pair] |-> access && s_apb_pwrite && s_apb_pready &&
@@ -85,13 +94,24 @@ module cpo_regs_sva (
 
         a_clear_in_fault :
         assert property ( fault_clear[pair] |-> access && s_apb_pwrite && !s_apb_pslverr &&
-            (s_apb_pwdata == 32'd1) && st_mode[pair*`CPO_MODE_W+:`CPO_MODE_W] == `CPO_MODE_FAULT);
+            (s_apb_pwdata == 32'd1) && st_mode[pair*`CPO_MODE_W+:`CPO_MODE_W] == `CPO_MODE_FAULT &&
+            clear_ready[pair]);
+
+        // Check a new fault refuses the clear and keeps the record
+        a_clear_refused :
+        assert property (clear_access && !clear_ready[pair] |-> s_apb_pslverr && !fault_clear[pair]);
+
+        a_clear_refused_keeps :
+        assert property (clear_access && !clear_ready[pair] && fault_valid[pair] |=> fault_valid[pair]);
+
+        a_clear_no_event :
+        assert property (fault_clear[pair] |-> !fault_event[pair]);
 
         a_clear_pulse :
         assert property (fault_clear[pair] |=> !fault_clear[pair]);
 
         a_record_cleared :
-        assert property (fault_clear[pair] && !fault_event[pair] |=> !fault_valid[pair]);
+        assert property (fault_clear[pair] |=> !fault_valid[pair]);
 
         a_record_set :
         assert property (fault_event[pair] |=> fault_valid[pair]);
@@ -139,6 +159,10 @@ module cpo_regs_sva (
         c_clear :
         cover property (fault_clear[pair]);
 
+        c_clear_meets_fault :
+        cover property (clear_access && fault_valid[pair] && !clear_ready[pair] &&
+            (st_mode[pair*`CPO_MODE_W+:`CPO_MODE_W] == `CPO_MODE_FAULT));
+
         c_load :
         cover property (cfg_load[pair]);
     end
@@ -154,6 +178,7 @@ bind cpo_regs cpo_regs_sva u_regs_sva (
     .s_apb_psel(s_apb_psel),
     .s_apb_penable(s_apb_penable),
     .s_apb_pwrite(s_apb_pwrite),
+    .s_apb_paddr(s_apb_paddr),
     .s_apb_pwdata(s_apb_pwdata),
     .s_apb_pready(s_apb_pready),
     .s_apb_pslverr(s_apb_pslverr),
@@ -169,6 +194,7 @@ bind cpo_regs cpo_regs_sva u_regs_sva (
     .mode_req_mode(mode_req_mode),
     .mode_req_ready(mode_req_ready),
     .fault_clear(fault_clear),
+    .clear_ready(clear_ready),
     .st_mode(st_mode),
     .fault_event(fault_event),
     .fault_o(fault_o),

@@ -8,6 +8,8 @@ module cpo_seq_sva (
     input logic mode_req_valid,
     input logic [`CPO_MODE_W-1:0] mode_req_mode,
     input logic mode_req_ready,
+    input logic fault_clear,
+    input logic clear_ready,
     input logic [4*`CPO_TMO_LOG_W-1:0] cfg_tmo_log,
     input logic cfg_load,
     input logic [1:0] core_drain_ack,
@@ -29,6 +31,7 @@ module cpo_seq_sva (
     input logic ckpt_restore,
     input logic rb_start,
     input logic ckpt_abort,
+    input logic restore_busy,
     input logic log_replaying,
     input logic [`CPO_MODE_W-1:0] st_mode,
     input logic [`CPO_PH_W-1:0] st_phase,
@@ -182,7 +185,10 @@ module cpo_seq_sva (
         drain_req_p && drain_req_c);
 
     a_abort_in_fault :
-    assert property (ckpt_abort |-> (st_phase == `CPO_PH_FAULT) && $past(compare_phase) && !rb_start);
+    assert property (ckpt_abort |-> (st_phase == `CPO_PH_FAULT) && !rb_start);
+
+    a_abort_every_fault :
+    assert property (fault_event == ckpt_abort);
 
     a_fault_event_cause :
     assert property (
@@ -198,6 +204,27 @@ module cpo_seq_sva (
     assert property (
         st_mode == `CPO_MODE_FAULT && (st_phase != `CPO_PH_FC_RELEASE) |->
         drain_req_p && drain_req_c && chk_direct && !cmp_enable);
+
+    // Check the fault clear against a new fault
+    a_clear_ready_rule :
+    assert property (clear_ready |-> (st_phase == `CPO_PH_FAULT) && !fault_event);
+
+    a_clear_ready_no_fault :
+    assert property (clear_ready |=> !fault_event);
+
+    a_clear_needs_ready :
+    assert property (fault_clear |-> clear_ready);
+
+    a_clear_taken :
+    assert property (fault_clear |=> st_phase == `CPO_PH_FC_DRAIN);
+
+    // Check the clear's writes wait for a stopped restore
+    a_clear_restore_over :
+    assert property (
+        (st_phase == `CPO_PH_FC_FLUSH) || (st_phase == `CPO_PH_FC_WRITE) |-> !restore_busy);
+
+    a_clear_align_after_restore :
+    assert property (align_start && (align_op == 2'd2) |-> !restore_busy);
 
     // Check unit starts
     a_align_start_phase :
@@ -231,6 +258,12 @@ module cpo_seq_sva (
     cover property (rb_start && $past(compare_phase));
     c_fault_from_lock :
     cover property (fault_event && lock_active);
+    c_clear_refused :
+    cover property ((st_phase == `CPO_PH_FAULT) && !clear_ready && $past(st_phase == `CPO_PH_FAULT));
+    c_restore_fault :
+    cover property (fault_event && $past(st_phase == `CPO_PH_RB_RESTORE));
+    c_clear_waits_ckpt :
+    cover property ((st_phase == `CPO_PH_FC_DRAIN) && (&core_drain_ack) && restore_busy);
     c_timeout :
     cover property (
         fault_event && (fault_cause >= `CPO_CAUSE_TMO_DRAIN) &&
@@ -244,6 +277,8 @@ bind cpo_seq cpo_seq_sva u_seq_sva (
     .mode_req_valid(mode_req_valid),
     .mode_req_mode(mode_req_mode),
     .mode_req_ready(mode_req_ready),
+    .fault_clear(fault_clear),
+    .clear_ready(clear_ready),
     .cfg_tmo_log(cfg_tmo_log),
     .cfg_load(cfg_load),
     .core_drain_ack(core_drain_ack),
@@ -265,6 +300,7 @@ bind cpo_seq cpo_seq_sva u_seq_sva (
     .ckpt_restore(ckpt_restore),
     .rb_start(rb_start),
     .ckpt_abort(ckpt_abort),
+    .restore_busy(restore_busy),
     .log_replaying(log_replaying),
     .st_mode(st_mode),
     .st_phase(st_phase),
