@@ -918,6 +918,7 @@ endtask
 `include "tb_tests_log.svh"
 `include "tb_tests_review.svh"
 `include "tb_tests_extra.svh"
+`include "tb_tests_faultpath.svh"
 
 task automatic run_test;
   integer argument;
@@ -964,6 +965,7 @@ task automatic run_test;
       if (!found) run_log_test(found);
       if (!found) run_review_test(found);
       if (!found) run_extra_test(found);
+      if (!found) run_faultpath_test(found);
       if (!found) fail("unknown test name");
     end
     final_checks(check_device_pops);
