@@ -8,6 +8,8 @@ SYNTH_THREADS ?= $(or $(JOBS),1)
 SYNTH_TOP ?= cpo_top
 SYNTH_SDC ?= syn/cpo_top.sdc
 SYNTH_EFFORT ?= medium
+# Give a folder to write the inner stages that guide the equivalence checker
+SYNTH_STAGES ?=
 SYNTH_UNITS ?= cpo_regs cpo_seq cpo_align cpo_rep cpo_cmp cpo_axi_mux cpo_gate cpo_ckpt cpo_log
 
 # ASAP7 slow corner, RVT cells first because the first library sets the time unit
@@ -47,7 +49,8 @@ synth-%: | $(BUILD)
 	@set -eo pipefail; start=$$SECONDS; \
 	CPO_PRE_LAYOUT=1 TMPDIR=/tmp $(SYNTH_TOOL) tools/synth.tcl -top $* -out $(SYNTH_DIR)/$* $(SYNTH_ARGS) \
 	    $(foreach parameter,$(SYNTH_PARAMS_$*),-param $(parameter)) \
-	    $(if $(SYNTH_KEEP_$*),-keep '$(SYNTH_KEEP_$*)') 2>&1 | tee $(SYNTH_DIR)/$*/synth.log; \
+	    $(if $(SYNTH_KEEP_$*),-keep '$(SYNTH_KEEP_$*)') \
+	    $(if $(SYNTH_STAGES),-stages $(SYNTH_STAGES)) 2>&1 | tee $(SYNTH_DIR)/$*/synth.log; \
 	echo "synth: $* took $$((SECONDS - start)) s"
 	@if grep -n 'FLOW-042' $(SYNTH_DIR)/$*/synth.log; then \
 	    echo "synth: the clock was out of reach, so synthesis relaxed it. Shorten the path named above."; exit 1; fi

@@ -1,7 +1,7 @@
 # Synthesis and timing of one top
 
 # Parse the option pairs
-set options [dict create -threads 1 -effort medium -reset ""]
+set options [dict create -threads 1 -effort medium -reset "" -stages ""]
 set libraries {}
 set parameters {}
 set defines {}
@@ -17,7 +17,9 @@ foreach {name value} $argv {
         -define { lappend defines $value }
         -keep { lappend keep_modules {*}$value }
         -dont_use { lappend dont_use {*}$value }
-        -top - -filelist - -sdc - -out - -threads - -effort - -reset { dict set options $name $value }
+        -top - -filelist - -sdc - -out - -threads - -effort - -reset - -stages {
+            dict set options $name $value
+        }
         default { error "synth: unknown option $name" }
     }
 }
@@ -114,7 +116,12 @@ foreach cell [get_cells -hierarchical *] {
 # Constrain and build
 read_sdc [dict get $options -sdc]
 progress "synthesizing $top at [dict get $options -effort] effort"
-synthesize -effort [dict get $options -effort]
+set synthesis_options [list -effort [dict get $options -effort]]
+if {[dict get $options -stages] ne ""} {
+    file mkdir [dict get $options -stages]
+    lappend synthesis_options -stages [dict get $options -stages]
+}
+synthesize {*}$synthesis_options
 
 # Keep the full reports for reading
 progress "writing reports to $out"
