@@ -1,0 +1,5 @@
++incdir+rtl
++incdir+dv/tb
+-f dv/models/models.f
+dv/gls/gls_names.sv
+-f dv/tb/tb.f
