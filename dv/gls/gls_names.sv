@@ -40,4 +40,8 @@ module gls_pair_names;
   gls_cmp_names u_cmp ();
 endmodule
 
-bind cpo_top gls_pair_names g_pair[0:1] ();
+module gls_slot_names;
+  gls_pair_names u_pair ();
+endmodule
+
+bind cpo_top gls_slot_names g_pair[0:1] ();
