@@ -70,7 +70,8 @@ endef
 .PHONY: equiv-synth equiv-routed equiv-pnr
 
 # Synthesize the full-size top with the stages that guide the proof
-$(SIGNOFF_SYNTH_DIR)/$(SYNTH_TOP)/$(SYNTH_TOP).v:
+$(SIGNOFF_SYNTH_DIR)/$(SYNTH_TOP)/$(SYNTH_TOP).v: $(shell grep -v '^[-+]' $(RTL_F) 2>/dev/null) \
+        $(wildcard rtl/*.vh) $(SYNTH_SDC)
 	$(MAKE) --no-print-directory synth-$(SYNTH_TOP) SYNTH_DIR=$(SIGNOFF_SYNTH_DIR) \
 	    SYNTH_STAGES=$(SIGNOFF_SYNTH_DIR)/$(SYNTH_TOP)/stages
 
