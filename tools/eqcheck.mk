@@ -85,6 +85,7 @@ equiv-routed:
 
 # Every layout run that has a routed netlist; a run without one is named and fails
 equiv-pnr:
+	@test -n "$(PNR_RUNS)" || { echo "equiv: PNR_RUNS names no layout run"; exit 1; }
 	@status=0; for run in $(PNR_RUNS); do \
 	    $(MAKE) --no-print-directory equiv-pnr-$$run || status=1; \
 	done; exit $$status
