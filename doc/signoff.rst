@@ -1,0 +1,153 @@
+Netlist sign-off
+================
+
+Every netlist of the block is checked against the RTL before it is released. The full-size
+synthesized netlist of ``cpo_top`` and every routed unit netlist are proved equivalent to the
+RTL by the equivalence checker. The synthesized netlist of ``cpo_top`` also runs one top-level
+test in the simulator, with the kit's cell models and the macro models of ``dv/models``, and a
+testbench that resets it from an unknown state and checks every control output. These runs take
+too long for CI and have make targets of their own. The tools and their versions are listed in
+``tools/README.rst``.
+
+Running the checks
+------------------
+
+You need ``FLOW_HOME`` set to the ``flow`` folder of OpenROAD-flow-scripts, for the ASAP7
+Liberty files and cell models. The targets that need the synthesized netlist build it first,
+at full size and with the synthesis stages that guide the proof, in ``build/equiv/synth``. It is
+the same netlist that ``make synth`` writes, because the stages do not change it.
+
+=======================  ====================================================================
+Target                   What it does
+=======================  ====================================================================
+``make equiv-synth``     Proves the synthesized ``cpo_top`` equal to the RTL
+``make equiv-routed``    Proves one routed netlist equal to the RTL (see below)
+``make equiv-pnr``       Proves the routed netlist of every layout run in ``PNR_RUNS``
+``make gls-top``         Runs one top-level test on the synthesized ``cpo_top``
+``make gls-reset``       Resets the synthesized ``cpo_top`` from X and checks its outputs
+=======================  ====================================================================
+
+A routed netlist is named by its path, its module and the parameters that it was built with,
+for example::
+
+    make equiv-routed EQ_NETLIST=build/pnr/cpo_gate_64/results/asap7/cpo_gate_64/base/6_final.v \
+        EQ_TOP=cpo_gate EQ_PARAMS=LINES=64
+
+``make equiv-pnr`` takes the module and parameters of each run from the layout settings and
+fails if a run has no routed netlist. ``GLS_TEST`` and ``GLS_SEED`` pick another test and seed
+for ``make gls-top``, and ``GLS_NETLIST`` another netlist for both simulation targets.
+
+Equivalence
+-----------
+
+The reference is the RTL of the named module, elaborated with ``CPO_ASAP7`` and the same
+parameters as the netlist. The memory macros are library cells in both designs, so they are
+compared at their pins. The synthesized ``cpo_top`` is proved whole, in one job, with the
+synthesis stages as hints. A routed netlist has no stages and is proved without hints.
+
+==================  =======  ==============================================================
+Setting             Value    Meaning
+==================  =======  ==============================================================
+``EQ_BUDGET``       3600 s   Wall-clock limit of one proof
+``EQ_THREADS``      3        Threads of one proof
+X in the RTL        free     The netlist must match whatever value an X of the RTL holds
+Registers           free     Flops need not pair one to one, so merged, copied and
+                             inverted flops are allowed
+Power-up            any      Every power-up state of the netlist must act as some
+                             power-up state of the RTL
+Clock               ``clk``  The only clock, so no clock crossing is checked
+==================  =======  ==============================================================
+
+Only a proof passes. A difference, a proof that ends without an answer (the budget included)
+and a job that can't run all fail the target. Each job runs in ``build/equiv/NAME``, where
+``run.log`` and ``report.json`` hold the result and ``in/findings.txt`` lists, among other
+things, where the reference holds X. The reference of ``cpo_top`` holds X from a constant and
+from an index that can pass the end of an array. Both are left free, which is the stricter
+setting.
+
+Gate-level test
+---------------
+
+The top-level testbench runs on the netlist from ``dv/gls/gls_top.f``, which holds the macro
+models, ``dv/gls/gls_names.sv`` and the testbench's own file list. The bound assertion checkers
+of ``dv/sva`` are left out, because they read RTL signals that the netlist does not have. The
+coverage monitor and one test also name signals inside ``cpo_pair``. ``gls_names.sv`` binds
+modules into the netlist's top that carry these names, held at X, so that the testbench
+compiles unchanged. The coverage monitor's corner-case counts are therefore meaningless at gate
+level, and ``selftest_stuck_lane``, which forces a flop of the comparator, can't be run there.
+
+The test is ``rollback_recover``. It enters lock on pair 0, flips a state word of the checker,
+expects CNT_ROLLBACK to read 1 and CNT_CKPT to be nonzero after the rollback, and leaves lock in
+its final checks. The final checks also compare both fabric memories with the reference model.
+Every register starts at X.
+
+Reset from X
+------------
+
+``dv/gls/gls_reset.sv`` drives the netlist alone and checks the outputs in every cycle, once the
+rising edge has settled. Each output that is X is named with its X bits and the phase and cycle
+in which it was first seen, and so is every output that holds a wrong value in reset.
+
+======================  ======  ==============================================================
+Phase                   Cycles  Inputs
+======================  ======  ==============================================================
+Reset, inputs X         4       ``rst_n`` low, every other input X
+Reset, inputs idle      4       ``rst_n`` low, every valid, ready, PSEL, PENABLE and interrupt
+                                input low, data inputs X
+After reset             16      As before, with ``rst_n`` high
+======================  ======  ==============================================================
+
+These outputs must be known in every cycle, and must hold their reset values while ``rst_n``
+is low: AWREADY, WREADY, BVALID, ARREADY and RVALID of the four core ports, AWVALID, WVALID,
+BREADY, ARVALID and RREADY of the two fabric ports, ``core_drain_req``, ``core_flush_req``,
+``core_st_valid``, ``core_irq_o`` (0) and ``fault_o`` (2'b01). PREADY and PSLVERR are checked
+from the idle phase on. They are only required to be known, because their value outside an
+access phase is not specified.
+
+Results
+-------
+
+The runs below were made on the RTL of this branch. The routed netlists came from the layout
+runs that had finished, and the other layout runs had not reached a routed netlist, so they were
+not proved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Run
+     - Result
+     - Figures
+   * - ``make equiv-synth``
+     - Proved
+     - 317,218 cells, 71,040 flops and 64 macros. 1,536 output bits, 142,080 register inputs
+       and 8,136 macro pins compared, in 867 s.
+   * - ``make equiv-pnr-cpo_seq``
+     - Proved
+     - 71 output bits and 216 register inputs, in 2 s
+   * - ``make equiv-pnr-cpo_cmp``
+     - Proved
+     - 15 output bits and 144 register inputs, in 2 s
+   * - ``make equiv-pnr-cpo_axi_mux``
+     - Proved
+     - 586 output bits and 1,776 register inputs, in 3 s
+   * - ``make equiv-pnr-cpo_regs``
+     - Proved
+     - 434 output bits and 2,620 register inputs, in 6 s
+   * - ``make equiv-pnr-cpo_ckpt``
+     - Proved
+     - 168 output bits, 2,668 register inputs and 300 macro pins, in 5 s
+   * - ``make gls-top``
+     - Passed
+     - ``rollback_recover`` seed 1 in 11,041 cycles. Pair 0 in lock from cycle 310, the
+       checker's state flipped after cycle 2,322 and lock resumed by cycle 3,282, split mode
+       again in cycle 10,977, memories equal to the reference model.
+   * - ``make gls-reset``
+     - Passed
+     - No control output X in any of the 24 cycles, every reset value as specified
+
+Each check was also run once on a copy with a planted fault, to show that it can fail. A copy of
+the routed ``cpo_seq`` with one AND2 cell replaced by an OR2 was found not equivalent in 3 s. A
+copy of the synthesized ``cpo_top`` with ``fault_o[0]`` and PREADY driven X failed
+``gls-reset``, which named ``fault_o`` bit 0 in the first reset cycle and PREADY in the first
+idle cycle.
