@@ -34,9 +34,9 @@ gls-top: $(SIGNOFF_SYNTH_DIR)/$(SYNTH_TOP)/$(SYNTH_TOP).v | $(GLS_DIR)
 gls-reset: $(SIGNOFF_SYNTH_DIR)/$(SYNTH_TOP)/$(SYNTH_TOP).v | $(GLS_DIR)
 	@test -d $(GLS_CELL_DIR) || { echo "gls: no cell models in '$(GLS_CELL_DIR)'"; exit 1; }
 	@echo "gls: reset from X on $(GLS_NETLIST), log in $(GLS_DIR)/reset.log"
-	@set -o pipefail; \
+	@set -o pipefail; start=$$SECONDS; \
 	$(GLS_SIM) --cache $(GLS_DIR)/cache-reset -f dv/gls/gls_reset.f $(GLS_NETLIST) --top gls_reset \
-	    2>&1 | tee $(GLS_DIR)/reset.log; status=$$?; \
+	    2>&1 | tee $(GLS_DIR)/reset.log; status=$$?; echo "gls: reset check ran for $$((SECONDS - start)) s"; \
 	grep -q '^PASS gls_reset$$' $(GLS_DIR)/reset.log && [ $$status -eq 0 ] || \
 	    { echo "gls: the netlist left reset with unknown or wrong control outputs"; exit 1; }
 	@echo "gls: every control output is known after reset"
