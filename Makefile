@@ -18,8 +18,7 @@ SLANG ?= slang
 
 include tools/tools.mk
 include tools/synth.mk
-include tools/eqcheck.mk
-include tools/gls.mk
+include tools/eqcheck.mk tools/gls.mk
 include dv/coverage/coverage.mk
 include formal/formal.mk
 
