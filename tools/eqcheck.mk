@@ -14,7 +14,7 @@ EQ_IGNORED_CELLS ?= TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R
 EQ_NETLIST ?=
 EQ_TOP ?=
 EQ_PARAMS ?=
-EQ_NAME ?= routed-$(EQ_TOP)$(subst $(eval) ,,$(subst =,,$(EQ_PARAMS)))
+EQ_NAME ?= $(subst $(space),-,$(strip routed $(EQ_TOP) $(subst =,,$(EQ_PARAMS))))
 
 # The flow leaves each run's routed netlist here
 PNR_DIR ?= $(BUILD)/pnr
