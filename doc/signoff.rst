@@ -122,6 +122,9 @@ not proved.
      - Proved
      - 317,218 cells, 71,040 flops and 64 macros. 1,536 output bits, 142,080 register inputs
        and 8,136 macro pins compared, in 867 s.
+   * - ``make equiv-pnr-cpo_sync``
+     - Proved
+     - 16 output bits and 64 register inputs, in 3 s
    * - ``make equiv-pnr-cpo_seq``
      - Proved
      - 71 output bits and 216 register inputs, in 2 s
@@ -141,10 +144,10 @@ not proved.
      - Passed
      - ``rollback_recover`` seed 1 in 11,041 cycles. Pair 0 in lock from cycle 310, the
        checker's state flipped after cycle 2,322 and lock resumed by cycle 3,282, split mode
-       again in cycle 10,977, memories equal to the reference model.
+       again in cycle 10,977, memories equal to the reference model. 53 s.
    * - ``make gls-reset``
      - Passed
-     - No control output X in any of the 24 cycles, every reset value as specified
+     - No control output X in any of the 24 cycles, every reset value as specified. 8 s.
 
 Each check was also run once on a copy with a planted fault, to show that it can fail. A copy of
 the routed ``cpo_seq`` with one AND2 cell replaced by an OR2 was found not equivalent in 3 s. A
