@@ -1,10 +1,5 @@
 // RTL names for the netlist
 
-// The testbench and its coverage monitor name a few signals inside cpo_pair, which the netlist
-// no longer has. These modules are bound into the netlist's top to give those names something
-// to read and force. They hold X and drive nothing, so a test that relies on them is not run at
-// gate level.
-
 `include "cpo_defs.vh"
 
 module gls_cmp_names;
@@ -44,4 +39,7 @@ module gls_slot_names;
   gls_pair_names u_pair ();
 endmodule
 
+// Bind the few cpo_pair signals that the testbench and its coverage monitor name, because the
+// netlist no longer has them. They hold X and drive nothing, so a test that relies on them
+// can't be run at gate level.
 bind cpo_top gls_slot_names g_pair[0:1] ();
