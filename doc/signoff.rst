@@ -144,7 +144,8 @@ not proved.
      - Passed
      - ``rollback_recover`` seed 1 in 11,041 cycles. Pair 0 in lock from cycle 310, the
        checker's state flipped after cycle 2,322 and lock resumed by cycle 3,282, split mode
-       again in cycle 10,977, memories equal to the reference model. 53 s.
+       again in cycle 10,977, memories equal to the reference model. 53 s. Seeds 2 and 3
+       also passed.
    * - ``make gls-reset``
      - Passed
      - No control output X in any of the 24 cycles, every reset value as specified. 8 s.
