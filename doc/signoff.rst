@@ -107,9 +107,10 @@ access phase is not specified.
 Results
 -------
 
-The runs below were made on the RTL of this branch. The routed netlists came from the layout
-runs that had finished, and the other layout runs had not reached a routed netlist, so they were
-not proved.
+The runs below were made on the RTL of this branch. The routed netlists are those that the
+layout runs had written by the time of the proof. The runs without a routed netlist then were
+not proved. The routed proofs took the module and parameters of each run from the layout
+settings (``cpo_sync`` with ``WIDTH=16``, every other unit at its defaults).
 
 .. list-table::
    :header-rows: 1
@@ -139,7 +140,13 @@ not proved.
      - 434 output bits and 2,620 register inputs, in 6 s
    * - ``make equiv-pnr-cpo_ckpt``
      - Proved
-     - 168 output bits, 2,668 register inputs and 300 macro pins, in 5 s
+     - 168 output bits, 2,668 register inputs and 300 macro pins, in 7 s
+   * - ``make equiv-pnr-cpo_align``
+     - Proved
+     - 371 output bits and 3,070 register inputs, in 6 s
+   * - ``make equiv-pnr-cpo_rep``
+     - Proved
+     - 1,583 output bits, 18,640 register inputs and 848 macro pins, in 403 s
    * - ``make gls-top``
      - Passed
      - ``rollback_recover`` seed 1 in 11,041 cycles. Pair 0 in lock from cycle 310, the
@@ -149,8 +156,13 @@ not proved.
    * - ``make gls-reset``
      - Passed
      - No control output X in any of the 24 cycles, every reset value as specified. 8 s.
+   * - ``make gls-top GLS_TEST=...``
+     - Passed
+     - ``lock_entry_exit`` (95 s), ``reset_traffic`` (58 s), ``device_replay`` (88 s),
+       ``stream_skew16`` (56 s) and ``reset_regs`` (20 s), each with seed 1
 
-Each check was also run once on a copy with a planted fault, to show that it can fail. A copy of
+The equivalence check and the reset check were each also run once on a copy with a planted
+fault, to show that they can fail. A copy of
 the routed ``cpo_seq`` with one AND2 cell replaced by an OR2 was found not equivalent in 3 s. A
 copy of the synthesized ``cpo_top`` with ``fault_o[0]`` and PREADY driven X failed
 ``gls-reset``, which named ``fault_o`` bit 0 in the first reset cycle and PREADY in the first
