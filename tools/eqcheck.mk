@@ -90,5 +90,6 @@ equiv-pnr:
 	    $(MAKE) --no-print-directory equiv-pnr-$$run || status=1; \
 	done; exit $$status
 
+# Stages that the layout run's synthesis wrote, if any, guide the proof
 equiv-pnr-%:
-	$(call eq_prove,pnr-$*,$(or $(PNR_TOP_$*),$*),$(PNR_PARAMS_$*),$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,)
+	$(call eq_prove,pnr-$*,$(or $(PNR_TOP_$*),$*),$(PNR_PARAMS_$*),$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(wildcard $(PNR_DIR)/$*/synth/stages))
