@@ -43,7 +43,9 @@ Equivalence
 The reference is the RTL of the named module, elaborated with ``CPO_ASAP7`` and the same
 parameters as the netlist. The memory macros are library cells in both designs, so they are
 compared at their pins. The synthesized ``cpo_top`` is proved whole, in one job, with the
-synthesis stages as hints. A routed netlist has no stages and is proved without hints.
+synthesis stages as hints. ``make equiv-pnr`` gives a routed netlist the stages of its own
+layout run's synthesis as hints where that run wrote them (in ``build/pnr/RUN/synth/stages``).
+The routed proofs below had none.
 
 ==================  =======  ==============================================================
 Setting             Value    Meaning
