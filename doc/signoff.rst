@@ -130,25 +130,28 @@ settings (``cpo_sync`` with ``WIDTH=16``, every other unit at its defaults).
      - 16 output bits and 64 register inputs, in 3 s
    * - ``make equiv-pnr-cpo_seq``
      - Proved
-     - 71 output bits and 216 register inputs, in 2 s
+     - 71 output bits and 216 register inputs, in 3 s
    * - ``make equiv-pnr-cpo_cmp``
      - Proved
-     - 15 output bits and 144 register inputs, in 2 s
+     - 15 output bits and 144 register inputs, in 4 s
    * - ``make equiv-pnr-cpo_axi_mux``
      - Proved
-     - 586 output bits and 1,776 register inputs, in 3 s
+     - 586 output bits and 1,776 register inputs, in 4 s
    * - ``make equiv-pnr-cpo_regs``
      - Proved
      - 434 output bits and 2,620 register inputs, in 6 s
    * - ``make equiv-pnr-cpo_ckpt``
      - Proved
-     - 168 output bits, 2,668 register inputs and 300 macro pins, in 7 s
+     - 168 output bits, 2,668 register inputs and 300 macro pins, in 5 s
    * - ``make equiv-pnr-cpo_align``
      - Proved
      - 371 output bits and 3,070 register inputs, in 6 s
+   * - ``make equiv-pnr-cpo_log``
+     - Proved
+     - 446 output bits and 5,364 register inputs, in 11 s
    * - ``make equiv-pnr-cpo_rep``
      - Proved
-     - 1,583 output bits, 18,640 register inputs and 848 macro pins, in 403 s
+     - 1,583 output bits, 18,640 register inputs and 848 macro pins, in 432 s
    * - ``make gls-top``
      - Passed
      - ``rollback_recover`` seed 1 in 11,041 cycles. Pair 0 in lock from cycle 310, the
