@@ -148,7 +148,10 @@ settings (``cpo_sync`` with ``WIDTH=16``, every other unit at its defaults).
      - 371 output bits and 3,070 register inputs, in 6 s
    * - ``make equiv-pnr-cpo_log``
      - Proved
-     - 446 output bits and 5,364 register inputs, in 11 s
+     - 446 output bits and 5,364 register inputs, in 12 s
+   * - ``make equiv-pnr-cpo_gate_dev``
+     - Proved
+     - 86 output bits and 156 register inputs, in 3 s
    * - ``make equiv-pnr-cpo_rep``
      - Proved
      - 1,583 output bits, 18,640 register inputs and 848 macro pins, in 432 s
