@@ -152,6 +152,12 @@ settings (``cpo_sync`` with ``WIDTH=16``, every other unit at its defaults).
    * - ``make equiv-pnr-cpo_gate_dev``
      - Proved
      - 86 output bits and 156 register inputs, in 3 s
+   * - ``make equiv-pnr-cpo_gate_drain``
+     - Proved
+     - 235 output bits and 6,126 register inputs, in 8 s
+   * - ``make equiv-pnr-cpo_gate_fwd``
+     - Proved
+     - 407 output bits and 8,822 register inputs, in 94 s
    * - ``make equiv-pnr-cpo_rep``
      - Proved
      - 1,583 output bits, 18,640 register inputs and 848 macro pins, in 432 s
