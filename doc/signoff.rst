@@ -152,6 +152,12 @@ settings (``cpo_sync`` with ``WIDTH=16``, every other unit at its defaults).
    * - ``make equiv-pnr-cpo_gate_dev``
      - Proved
      - 86 output bits and 156 register inputs, in 3 s
+   * - ``make equiv-pnr-cpo_gate_intake``
+     - Proved
+     - 1,272 output bits and 702 register inputs, in 2 s
+   * - ``make equiv-pnr-cpo_gate_read``
+     - Proved
+     - 698 output bits and 664 register inputs, in 3 s
    * - ``make equiv-pnr-cpo_gate_drain``
      - Proved
      - 235 output bits and 6,126 register inputs, in 8 s
