@@ -83,12 +83,14 @@ equiv-routed:
 	@test -n "$(EQ_NETLIST)" -a -n "$(EQ_TOP)" || { echo "equiv: give EQ_NETLIST and EQ_TOP"; exit 1; }
 	$(call eq_prove,$(EQ_NAME),$(EQ_TOP),$(EQ_PARAMS),$(EQ_NETLIST),)
 
-# Every layout run that has a routed netlist; a run without one is named and fails
+# Prove every layout run, passing each its module and parameters so that they reach the run's
+# own make. A run without a routed netlist is named and fails.
 equiv-pnr:
 	@test -n "$(PNR_RUNS)" || { echo "equiv: PNR_RUNS names no layout run"; exit 1; }
-	@status=0; for run in $(PNR_RUNS); do \
-	    $(MAKE) --no-print-directory equiv-pnr-$$run || status=1; \
-	done; exit $$status
+	@status=0; \
+	$(foreach run,$(PNR_RUNS),$(MAKE) --no-print-directory equiv-pnr-$(run) \
+	    PNR_TOP_$(run)=$(or $(PNR_TOP_$(run)),$(run)) PNR_PARAMS_$(run)='$(PNR_PARAMS_$(run))' || status=1;) \
+	exit $$status
 
 # Stages that the layout run's synthesis wrote, if any, guide the proof
 equiv-pnr-%:
