@@ -110,9 +110,11 @@ Results
 -------
 
 The runs below were made on the RTL of this branch. The routed netlists are those that the
-layout runs had written by the time of the proof. The runs without a routed netlist then were
-not proved. The routed proofs took the module and parameters of each run from the layout
-settings (``cpo_sync`` with ``WIDTH=16``, every other unit at its defaults).
+layout runs had written by the time of the proof. ``make equiv-pnr`` over all 15 layout runs
+proved 14 of them. The whole ``cpo_gate``, laid out at full size, had no routed netlist yet, so
+it was not proved and the target failed on it. The routed proofs took the module and parameters
+of each run from the layout settings (``cpo_sync`` with ``WIDTH=16``, every other unit at its
+defaults). Their times below are those of single runs, while the machine was shared.
 
 .. list-table::
    :header-rows: 1
