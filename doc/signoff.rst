@@ -30,8 +30,8 @@ Target                   What it does
 A routed netlist is named by its path, its module and the parameters that it was built with,
 for example::
 
-    make equiv-routed EQ_NETLIST=build/pnr/cpo_gate_64/results/asap7/cpo_gate_64/base/6_final.v \
-        EQ_TOP=cpo_gate EQ_PARAMS=LINES=64
+    make equiv-routed EQ_NETLIST=build/pnr/cpo_sync/results/asap7/cpo_sync/base/6_final.v \
+        EQ_TOP=cpo_sync EQ_PARAMS=WIDTH=16
 
 ``make equiv-pnr`` takes the module and parameters of each run from the layout settings and
 fails if a run has no routed netlist. ``GLS_TEST`` and ``GLS_SEED`` pick another test and seed
