@@ -1,2 +1,3 @@
 formal/sva/cpo_seq_props_sva.sv
 formal/sva/cpo_gate_props_sva.sv
+formal/sva/cpo_commit_props_sva.sv

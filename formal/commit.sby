@@ -1,0 +1,37 @@
+[tasks]
+commit rules_env ci
+commit_words words_env ci
+commit_words_bmc words_bmc_env ci
+cover_commit cover_env deep
+
+[options]
+rules_env: mode prove
+words_env: mode prove
+words_bmc_env: mode bmc
+words_bmc_env: depth 30
+cover_env: mode cover
+cover_env: depth 40
+ci: timeout 600
+deep: timeout 3600
+vcd_sim on
+
+[engines]
+rules_env: abc pdr
+words_env: abc pdr
+words_bmc_env: smtbmc yices
+cover_env: smtbmc yices
+
+[script]
+rules_env: read_slang --top cpo_commit_formal -G CHECK_WORDS=0 -f rtl/cpo_top.f cpo_commit_formal.sv
+words_env: read_slang --top cpo_commit_formal -G CHECK_COMMIT=0 -G CHECK_RULES=0 -G NARROW_DATA=1 -f rtl/cpo_top.f cpo_commit_formal.sv
+words_bmc_env: read_slang --top cpo_commit_formal -G CHECK_COMMIT=0 -G CHECK_RULES=0 -f rtl/cpo_top.f cpo_commit_formal.sv
+cover_env: read_slang --top cpo_commit_formal -G CHECK_COMMIT=0 -G CHECK_WORDS=0 -G CHECK_RULES=0 -G COVER=1 -f rtl/cpo_top.f cpo_commit_formal.sv
+prep -top cpo_commit_formal
+flatten
+cutpoint w:u_seq.tmo_count_reg
+memory_map -rom-only
+opt_clean
+
+[files]
+rtl ../rtl
+cpo_commit_formal.sv
