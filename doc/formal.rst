@@ -1,14 +1,15 @@
 Formal proofs
 =============
 
-The formal proofs check the two units whose ordering and progress rules
-simulation misses most easily: the gated write buffer (``cpo_gate``) and the
-phase sequencer (``cpo_seq``). Each proof wraps its unit in a property module
-under ``formal/``. The module instantiates the unit, drives every input through
-assumptions that encode the AXI rules and the core contract, keeps a small
-reference of what the unit must do, and states the properties as immediate
-assertions. SymbiYosys runs them at small sizes, with Yosys reading the RTL and
-the property modules through its built-in SystemVerilog frontend.
+The formal proofs check the units whose ordering and progress rules simulation
+misses most easily: the gated write buffer (``cpo_gate``), the phase sequencer
+(``cpo_seq``), and the checkpoint unit (``cpo_ckpt``) together with the
+sequencer where they decide a commit. Each proof wraps its units in a property
+module under ``formal/``. The module instantiates the units, drives every input
+through assumptions that encode the AXI rules and the core contract, keeps a
+small reference of what the units must do, and states the properties as
+immediate assertions. SymbiYosys runs them at small sizes, with Yosys reading
+the RTL and the property modules through its built-in SystemVerilog frontend.
 
 Running the proofs
 ------------------
@@ -76,6 +77,31 @@ the phase timer (``tmo_count_reg`` takes any value in any cycle), so a timeout
 may end a phase at any time. That only adds behaviour, so a pass still holds
 for the real timer.
 
+The commit proof runs ``cpo_seq`` and ``cpo_ckpt`` together in
+``cpo_commit_formal``, built with IMG_WORDS = 4. IMAGE_WORDS is any value from
+1 to 4, the skew 1 to 3 cycles, RETRY_LIMIT 0 to 7, and all of them stay fixed
+during a run. The timeouts are at 2^8 cycles with the phase timer freed as in
+``phase_count``. Reset may come in any cycle, not only the first. The other
+units of the pair are free inputs under these rules:
+
+* The comparator's mismatch and self-test failure, the gate's and log's status
+  and checkpoint requests, and the primary's retire valids are free.
+* The transfer unit (``cpo_align``) answers with ``align_done`` only while an
+  operation the sequencer started is running, and writes the image only
+  during an entry operation. Its state port multiplexer is left out, so
+  ``cpo_ckpt`` drives the cores' state ports directly.
+* Each core raises ``drain_ack`` or ``flush_ack`` only if it saw the request
+  in the previous cycle, so an ack falls at the latest in the cycle after its
+  request. A core with ``drain_ack`` high has its state port ready. Read
+  responses come back in order after a fixed latency of 1 to 4 cycles, chosen
+  per core, with free data.
+* In lock mode, while the sequencer does not drive the checker directly, the
+  checker sees the primary's drain and flush requests delayed by the skew.
+
+A chosen image word W (free, fixed during a run) is watched. For each core the
+proof keeps the data of the first response for W to a read issued in the
+current checkpoint, where a checkpoint starts with the ``ckpt_start`` pulse.
+
 Properties
 ----------
 
@@ -87,8 +113,10 @@ The four proofs of the requirements map onto the tasks as follows.
 
    * - Proof
      - Tasks
-   * - No write reaches the fabric before its epoch commits.
-     - ``lines`` (line addresses), ``writes`` (bytes)
+   * - No write reaches the fabric before its epoch commits on matching
+       states.
+     - ``lines`` (line addresses), ``writes`` (bytes), and ``commit`` and
+       ``commit_words`` for the commit itself
    * - Every committed write leaves exactly once, in order per ID.
      - ``lines`` (line addresses and order), ``writes`` (bytes)
    * - Reads see the youngest bytes.
@@ -120,6 +148,21 @@ The four proofs of the requirements map onto the tasks as follows.
        ahead of it and its own, each with every rollback that the retry limit
        allows.
      - as above
+   * - ``commit``
+     - cpo_ckpt, cpo_seq
+     - ``epoch_commit`` comes only in a checkpoint that has started and not
+       yet committed, so at most once per checkpoint. No comparator mismatch
+       came from the checkpoint's start up to the cycle before the commit,
+       and no ``rb_start``, ``ckpt_abort`` or ``fault_event`` from the start
+       up to the commit cycle. The gate's control rules hold (see the next
+       table).
+     - commit proof
+   * - ``commit_words``
+     - cpo_ckpt, cpo_seq
+     - When ``epoch_commit`` rises and W is below IMAGE_WORDS, both cores
+       answered a read of W in this checkpoint and the two words are equal.
+       Because W is free, this holds for every word of the image.
+     - commit proof
    * - ``lines``, ``lines_deep``
      - cpo_gate
      - Line-level ordering. Every AW that the gate issues from a line comes
@@ -159,11 +202,73 @@ The four proofs of the requirements map onto the tasks as follows.
      - Cover statements that show how deep a run must go to reach each
        scenario (see the next section).
      - as ``lines`` and ``reads``
+   * - ``cover_commit``
+     - cpo_ckpt, cpo_seq
+     - Cover statements for a commit, a second commit, the end of a discard
+       after a rollback and after a fault, and an exit.
+     - commit proof
 
 Reads are switched off in ``lines`` because the read path only delays the
 freeing of lines, and without it the task reaches a depth at which lines
 drain. The byte-level checks of ``writes`` cost far more per step, so that task
 runs shallower and the line-level checks are its backstop.
+
+Rules the gate takes as given
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The gate proofs take ``lock_active``, ``gate_discard``, ``epoch_commit`` and
+``cfg_load`` as inputs under the rules in the left column. The ``commit`` task
+asserts the rule in the right column on the outputs of ``cpo_seq`` and
+``cpo_ckpt``. A core counts as held drained from a cycle in which it shows
+``drain_ack`` while its drain request is high, for as long as that request
+stays high, and as held flushed once it has also shown ``flush_ack`` to a
+flush request in that time. N is IMAGE_WORDS.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Assumption in the gate proofs
+     - Assertion in ``commit``
+   * - All four are low while ``rst_n`` is low.
+     - All four are low in the two cycles after every cycle in which
+       ``rst_n`` is low.
+   * - ``epoch_commit`` comes only in lock mode outside discard state, with no
+       write in progress and every B handed over.
+     - ``epoch_commit`` comes only with ``lock_active`` high, ``gate_discard``
+       low and the primary held drained up to the cycle before.
+   * - ``lock_active`` rises only with the pair idle and outside discard
+       state.
+     - When ``lock_active`` rises, ``gate_discard`` is low and both cores are
+       held drained and flushed up to the cycle before.
+   * - ``lock_active`` falls only in discard state, or with the open epoch
+       empty and no write in progress.
+     - When ``lock_active`` falls, ``gate_discard`` is high, or an
+       ``epoch_commit`` came while the primary was held drained and it has
+       stayed held since.
+   * - ``gate_discard`` rises only in lock mode.
+     - The same.
+   * - ``gate_discard`` falls only with the pair idle, at least 16 cycles
+       after it rose.
+     - When ``gate_discard`` falls, both cores are held drained and flushed.
+       It has been high for at least N + 5 cycles if a rollback raised it and
+       no fault came meanwhile, and for at least 5 cycles otherwise.
+   * - ``cfg_load`` comes only outside lock mode.
+     - The same.
+
+Two links of the chain stay outside the proofs. First, a held drain and the
+gate's idle pair side are connected through the core contract (a drained core
+issues no new request and has every write answered), the register slice of
+``cpo_rep`` and ``cpo_axi_mux``, which no proof covers. Second, the 16-cycle
+minimum of a discard is shown only after a rollback at the specified image
+sizes (N of 64 or more). After a fault the discard ends with the fault
+clear's drain, flush and state writes, which the proof bounds by 5 cycles
+only, because the transfer unit is a free input there. A discard rises at
+step 2 at the earliest, so no gate task up to depth 18 reaches the end of a
+discard. The 16-cycle rule therefore changes none of their results, and in
+return they show nothing about the gate after a discard ends. A run of
+``lines`` with the rule at 6 cycles passed to step 14 and was stopped after
+7 minutes in step 15.
 
 Depths and what they leave out
 ------------------------------
@@ -346,6 +451,28 @@ Each case gives the stimulus, the expected result and the result seen.
    Fix: every unit now opens its ports from a flop that reset clears, and
    the task passes.
 
+2. A rollback released without its restore (``commit``, on the RTL before the
+   restore fix)
+
+   Stimulus: a rollback with IMAGE_WORDS = 4 whose restore is stalled by a
+   core that holds its state port not ready. A fault comes in the first
+   restore cycle, the fault clear follows and the pair returns to split mode.
+   A new entry reaches lock, a comparator mismatch starts a second rollback,
+   and the cores' state ports become ready.
+
+   Expected: the second rollback writes all four image words into both cores
+   before its release, so ``gate_discard`` stays high for at least N + 5
+   cycles.
+
+   Seen: the checkpoint unit is still in the first restore, which the fault
+   did not stop. That restore ends while the sequencer waits in
+   ``CPO_PH_RB_RESTORE``, and its ``ckpt_restore_done`` releases the second
+   rollback 6 cycles after ``gate_discard`` rose, with none of its own words
+   written. The counterexample is 38 steps long.
+
+   Fix: a fault now stops the restore, and the proof passes on that RTL (see
+   Results).
+
 What is not proved
 ------------------
 
@@ -355,8 +482,17 @@ What is not proved
   only by ``writes`` and ``reads``, at their smaller depths.
 * Only the chosen bytes are watched in a run. They are free, so the proof
   covers every choice, but the byte-level checks look at those bytes alone.
-* ``epoch_commit`` is a free input under the rules above. That a commit comes
-  only on matching states is the checkpoint unit's job and is not proved here.
+* The gate proofs take ``epoch_commit``, ``lock_active`` and ``gate_discard``
+  as free inputs under their rules. ``commit`` proves those rules on the
+  sequencer and checkpoint unit, except for the two links named under Rules
+  the gate takes as given.
+* ``commit_words`` is bounded. A commit first appears at step 19, so depth 21
+  covers the first checkpoint of a run with a small image, and
+  ``commit_words_deep`` extends it to depth 26. ABC's PDR did not prove the
+  word check within its time limit (see Results).
+* The commit proof leaves out ``cpo_align`` and the delay lines. The transfer
+  unit's state writes, the entry verify and the restore's data are not
+  checked, only the compare that decides a commit.
 * The gate's timing targets (throughput, B and AR latency, the side-slot hold
   of skew + 4 cycles), the watermark and open-limit checkpoint requests, the
   protocol-error pulses and device-read issue rules beyond ordering are not
@@ -394,11 +530,15 @@ checkers under ``dv/sva/``.
    * - ``cpo_gate_reset_sva.sv``
      - cpo_gate
      - the checks of the ``reset`` task
+   * - ``cpo_commit_props_sva.sv``
+     - cpo_pair
+     - the checks of ``commit`` and ``commit_words``, with every image word
+       kept rather than one watched word
 
 In simulation the watched byte is the first byte that the gate takes in lock
 mode, and values are compared as written rather than by sequence number.
-``formal/sva/sva.f`` lists the first two files and ``formal/sva/sva_reset.f``
-all three.
+``formal/sva/sva.f`` lists the sequencer, gate and commit checkers, and
+``formal/sva/sva_reset.f`` adds the reset checker.
 
 ``make formal-sva`` runs, in the simulator, a few gate tests with
 ``formal/sva/sva.f`` added to the gate's own testbench, a few top-level tests

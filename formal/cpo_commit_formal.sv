@@ -10,7 +10,6 @@ module cpo_commit_formal #(
     parameter bit CHECK_COMMIT = 1'b1,
     parameter bit CHECK_WORDS = 1'b1,
     parameter bit CHECK_RULES = 1'b1,
-    parameter bit CHECK_AGE = 1'b1,
     parameter bit NARROW_DATA = 1'b0,
     parameter bit COVER = 1'b0
 ) (
@@ -480,8 +479,8 @@ module cpo_commit_formal #(
             if (gate_discard && !discard_q) assert (lock_active);
             if (!gate_discard && discard_q) begin
                 assert (&flushed);
-                if (CHECK_AGE && discard_by_fault) assert (discard_age >= CLEAR_MIN - 1);
-                if (CHECK_AGE && !discard_by_fault) assert (discard_age >= rollback_min - 1);
+                if (discard_by_fault) assert (discard_age >= CLEAR_MIN - 1);
+                if (!discard_by_fault) assert (discard_age >= rollback_min - 1);
             end
             if (cfg_load) assert (!lock_active);
         end
@@ -498,6 +497,7 @@ module cpo_commit_formal #(
     always @(*) begin
         if (COVER && live) begin
             cover (epoch_commit);
+            cover (epoch_commit && (words == IMG_WORDS));
             cover (epoch_commit && committed_before);
             cover (!gate_discard && discard_q && !discard_by_fault);
             cover (!gate_discard && discard_q && discard_by_fault);
