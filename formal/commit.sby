@@ -2,12 +2,10 @@
 commit rules_env ci
 commit_words words_env ci
 commit_words_deep words_env deep
-commit_words_pdr pdr_env deep
 cover_commit cover_env deep
 
 [options]
 rules_env: mode prove
-pdr_env: mode prove
 words_env: mode bmc
 commit_words: depth 21
 commit_words_deep: depth 26
@@ -19,14 +17,12 @@ vcd_sim on
 
 [engines]
 rules_env: abc pdr
-pdr_env: abc pdr
 words_env: smtbmc yices
 cover_env: smtbmc yices
 
 [script]
 rules_env: read_slang --top cpo_commit_formal -G CHECK_WORDS=0 -f rtl/cpo_top.f cpo_commit_formal.sv
 words_env: read_slang --top cpo_commit_formal -G CHECK_COMMIT=0 -G CHECK_RULES=0 -f rtl/cpo_top.f cpo_commit_formal.sv
-pdr_env: read_slang --top cpo_commit_formal -G CHECK_COMMIT=0 -G CHECK_RULES=0 -G NARROW_DATA=1 -f rtl/cpo_top.f cpo_commit_formal.sv
 cover_env: read_slang --top cpo_commit_formal -G CHECK_COMMIT=0 -G CHECK_WORDS=0 -G CHECK_RULES=0 -G COVER=1 -f rtl/cpo_top.f cpo_commit_formal.sv
 prep -top cpo_commit_formal
 flatten

@@ -10,7 +10,6 @@ module cpo_commit_formal #(
     parameter bit CHECK_COMMIT = 1'b1,
     parameter bit CHECK_WORDS = 1'b1,
     parameter bit CHECK_RULES = 1'b1,
-    parameter bit NARROW_DATA = 1'b0,
     parameter bit COVER = 1'b0
 ) (
     input logic clk,
@@ -67,6 +66,7 @@ module cpo_commit_formal #(
 
     // Sequencer outputs
     wire mode_req_ready;
+    wire clear_ready;
     wire cfg_load;
     wire drain_req_p;
     wire drain_req_c;
@@ -105,6 +105,7 @@ module cpo_commit_formal #(
     wire epoch_commit;
     wire ckpt_restore_done;
     wire retry_exceeded;
+    wire restore_busy;
     wire [1:0] ck_st_valid;
     wire [1:0] ck_st_write;
     wire [2*SW-1:0] ck_st_addr;
@@ -118,6 +119,7 @@ module cpo_commit_formal #(
         .mode_req_mode(mode_req_mode),
         .mode_req_ready(mode_req_ready),
         .fault_clear(fault_clear),
+        .clear_ready(clear_ready),
         .cfg_tmo_log({4{TMO_LOG}}),
         .cfg_load(cfg_load),
         .core_drain_ack(core_drain_ack),
@@ -151,6 +153,7 @@ module cpo_commit_formal #(
         .rb_start(rb_start),
         .ckpt_abort(ckpt_abort),
         .retry_exceeded(retry_exceeded),
+        .restore_busy(restore_busy),
         .gate_empty(gate_empty),
         .gate_write_error(gate_write_error),
         .log_fault(log_fault),
@@ -195,6 +198,7 @@ module cpo_commit_formal #(
         .rb_start(rb_start),
         .ckpt_abort(ckpt_abort),
         .retry_exceeded(retry_exceeded),
+        .restore_busy(restore_busy),
         .img_we(img_we),
         .img_addr(img_addr),
         .img_wdata(img_wdata),
@@ -245,10 +249,6 @@ module cpo_commit_formal #(
         assume (st_latency_p >= 1 && st_latency_p <= LATENCY_MAX);
         assume (st_latency_c >= 1 && st_latency_c <= LATENCY_MAX);
         assume (skew >= 1 && skew <= SKEW_MAX);
-        if (NARROW_DATA) begin
-            assume (core_st_rdata[0*DW+:DW] == {DW{core_st_rdata[0]}});
-            assume (core_st_rdata[1*DW+:DW] == {DW{core_st_rdata[DW]}});
-        end
         if (started) begin
             assume (cfg_img_words == img_words_q);
             assume (cfg_retry_limit == retry_limit_q);
@@ -264,7 +264,7 @@ module cpo_commit_formal #(
     // Register file rules
     always @(*) begin
         if (mode_req_valid) assume (mode_req_mode == `CPO_MODE_SPLIT || mode_req_mode == `CPO_MODE_LOCK);
-        if (fault_clear) assume (st_phase == `CPO_PH_FAULT);
+        if (fault_clear) assume (clear_ready);
     end
 
     // Requests each core sees

@@ -7,7 +7,7 @@ FORMAL_SVA_F = formal/sva/sva.f
 
 # Tests run with the proofs' properties bound as SVA
 FORMAL_SVA_GATE_TESTS ?= commit_discard_8,queued_epochs_8,forward_versions_8,discard_state_8,post_exit_drain_8,device_write_order_8,random_8,random_256
-FORMAL_SVA_TOP_TESTS ?= lock_entry_exit,mode_queue,rollback_recover,drain_timeout,retry_limit_7,device_replay,ckpt_compare_mismatch,fault_retry_limit
+FORMAL_SVA_TOP_TESTS ?= lock_entry_exit,mode_queue,rollback_recover,drain_timeout,retry_limit_7,device_replay,ckpt_compare_mismatch,fault_retry_limit,fault_restore_clear
 FORMAL_SVA_RESET_GATE_TESTS ?= reset_traffic_8,reset_traffic_256
 FORMAL_SVA_RESET_TOP_TESTS ?= reset_regs,reset_traffic
 
