@@ -25,9 +25,10 @@ per task, and a failing task leaves its counterexample there as a VCD trace.
 
 ``make formal-deep`` runs the longer tasks of ``formal/tasks_deep.txt`` in the
 same way, with work in ``build/formal-deep/`` and a time limit of 4 hours a
-task (1 hour for ``phase_count_deep``). It is not part of CI.
+task (1 hour for ``phase_count_deep`` and the tasks of ``commit.sby``). It is
+not part of CI.
 
-``FORMAL_JOBS`` (default 2) sets how many tasks run at once, and
+``FORMAL_JOBS`` (default 4) sets how many tasks run at once, and
 ``FORMAL_ONLY`` takes a comma-separated list of task names. You need ``sby``,
 Yosys with ``read_slang``, Bitwuzla, Yices and ABC on the path.
 
@@ -319,62 +320,132 @@ Each CI depth therefore leaves out the following:
 * No gate task reaches a second epoch that commits after a discard of 16
   cycles, or a line freed and allocated again.
 
+Raising ``writes`` and ``reads`` to depth 14, where a commit, the drain of its
+line and the line's B all fit, does not fit the 600 s limit of a CI task.
+Two runs of ``writes`` at depth 14 on this host were stopped in step 8, one
+with reads (step 8 reached after 273 s) and one without (after 194 s). Each
+step took about three times as long as the one before, so step 13 would need
+hours. Splitting the byte checks into separate tasks does not help, because
+they share the whole model. In CI the byte-level checks on committed writes
+and the forwarding of gated bytes therefore remain unproved, and ``lines``
+stands in for them at line level.
+
+``commit`` is a full proof and has no depth. For ``commit_words`` the cover
+task ``cover_commit`` gives the first step of each scenario, on the current
+RTL where it got that far and otherwise on the RTL before the restore fix
+(marked *):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Scenario
+     - First step
+   * - the end of a discard after a fault and its clear
+     - 17 (16*)
+   * - the end of a discard after a rollback
+     - 18
+   * - a commit
+     - 19
+   * - a commit with IMAGE_WORDS = 4
+     - 22
+   * - an exit (``lock_active`` falls outside discard state)
+     - 23*
+   * - a second commit in one run
+     - not reached by step 25*
+
+The compare takes one word a cycle, so a commit of N words first appears at
+step 18 + N. ``commit_words`` at depth 21 (steps 0 to 20) therefore covers
+the first commit of a run with an image of one or two words, and no second
+checkpoint. ``commit_words_deep`` at depth 26 reaches a commit of four words.
+
 The sequencer tasks are full proofs and have no depth.
 
 Results
 -------
 
 The CI set was last run with ``make formal FORMAL_JOBS=3`` on a host with 8
-hardware threads that other builds shared at the same time, on the RTL that
-opens every port from a reset flop. Every task passed. The wall-clock time of
-each task is below, and the whole target took about 4 minutes.
+hardware threads that other builds loaded at the same time (a load average
+between 15 and 50 during the run), on the RTL in which a fault stops a
+rollback's restore. Every task passed. The wall-clock and CPU time of each
+task are below, and the whole target took 8 minutes. A task's CPU time is
+roughly what it would take on an idle host. The gate's RTL was not changed by
+the restore fix, so its tasks give the same results on the RTL before it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 18 30 12 24
+   :widths: 16 18 24 12 12 18
 
    * - Task
      - Engine
      - Depth
      - Wall time
+     - CPU time
      - Result
-   * - ``phase_time``
-     - smtbmc Yices
-     - full proof (4-induction)
-     - 1 s
-     - pass
-   * - ``phase_count``
-     - abc pdr
-     - full proof, retry limit 0 to 3
-     - 40 s
-     - pass
    * - ``lines``
      - smtbmc Bitwuzla
      - 16
-     - 179 s
+     - 480 s
+     - 198 s
+     - pass to the depth
+   * - ``commit_words``
+     - smtbmc Yices
+     - 21
+     - 295 s
+     - 112 s
      - pass to the depth
    * - ``writes``
      - smtbmc Bitwuzla
      - 7
-     - 50 s
+     - 121 s
+     - 55 s
      - pass to the depth
    * - ``reads``
      - smtbmc Bitwuzla
      - 9
-     - 63 s
+     - 165 s
+     - 65 s
      - pass to the depth
+   * - ``commit``
+     - abc pdr
+     - full proof
+     - 143 s
+     - 49 s
+     - pass
+   * - ``phase_count``
+     - abc pdr
+     - full proof, retry limit 0 to 3
+     - 119 s
+     - 42 s
+     - pass
    * - ``reset``
      - smtbmc Bitwuzla
      - 6
-     - 30 s
+     - 52 s
+     - 27 s
      - pass to the depth
+   * - ``phase_time``
+     - smtbmc Yices
+     - full proof (4-induction)
+     - 2 s
+     - 1 s
+     - pass
 
-An earlier run on the RTL before that change found the case below in
-``reset`` and passed the other five tasks.
+On the RTL before the restore fix, ``commit_words`` passed to depth 21 in
+476 s, and ``commit`` failed. A run of ``commit`` found the counterexample of
+case 2 at step 38 after 59 s of CPU time. A later run in the form above timed
+out after 602 s (118 s of CPU time) without an answer, which also counts as
+failed.
+
+The word check was also run on a copy of the RTL in which the compare looks
+at the low 32 bits of each word only. ``commit_words`` failed at step 19.
 
 ``make formal-deep`` was run task by task, with two tasks at a time, on the
-same host. The run time of PDR varies from run to run: an earlier run of
-``phase_count_deep`` on the same RTL took 914 s.
+same host but with less load, and on the RTL before the restore fix. The
+sequencer changed with that fix, so ``phase_count_deep`` has not been run on
+the current RTL. The run time of PDR varies from run to run: an earlier run
+of ``phase_count_deep`` took 914 s. ``cover_commit`` ran on the current RTL
+and was stopped in step 22.
 
 .. list-table::
    :header-rows: 1
@@ -423,6 +494,19 @@ same host. The run time of PDR varies from run to run: an earlier run of
      - not run
      - not run
      - not run
+   * - ``cover_commit``
+     - smtbmc Yices
+     - 30
+     - 600 s (stopped)
+     - not recorded
+     - four of six covers reached by step 22, the exit and a second commit
+       not by then, so it counts as failed
+   * - ``commit_words_deep``
+     - smtbmc Yices
+     - 26
+     - @@DEEPWALL@@
+     - @@DEEPCPU@@
+     - @@DEEPRES@@
 
 Taken together, ``phase_time`` and ``phase_count_deep`` show that every mode
 request ends in its target mode or in fault mode within 108 x (2^8 + 4) cycles
@@ -486,10 +570,10 @@ What is not proved
   as free inputs under their rules. ``commit`` proves those rules on the
   sequencer and checkpoint unit, except for the two links named under Rules
   the gate takes as given.
-* ``commit_words`` is bounded. A commit first appears at step 19, so depth 21
-  covers the first checkpoint of a run with a small image, and
-  ``commit_words_deep`` extends it to depth 26. ABC's PDR did not prove the
-  word check within its time limit (see Results).
+* ``commit_words`` is bounded. In CI it covers the first checkpoint of a run
+  with an image of one or two words (see Depths). ABC's PDR did not prove
+  the word check within 600 s, even with each state word reduced to one
+  replicated bit, so no unbounded proof of it exists.
 * The commit proof leaves out ``cpo_align`` and the delay lines. The transfer
   unit's state writes, the entry verify and the restore's data are not
   checked, only the compare that decides a commit.
@@ -543,9 +627,9 @@ mode, and values are compared as written rather than by sequence number.
 ``make formal-sva`` runs, in the simulator, a few gate tests with
 ``formal/sva/sva.f`` added to the gate's own testbench, a few top-level tests
 with it added next to ``dv/sva/sva.f``, and the reset tests of both with
-``formal/sva/sva_reset.f``. The reset tests that fail as the case above
-predicts are listed in ``formal/sva/known_issues.txt``. The results of one run, measured
-with ``make formal-sva JOBS=1`` (55 s):
+``formal/sva/sva_reset.f``. Known failures with the reset checker would be
+listed in ``formal/sva/known_issues.txt``, which is empty. The results of one
+run on the current RTL, measured with ``make formal-sva JOBS=2``:
 
 .. list-table::
    :header-rows: 1
@@ -555,20 +639,32 @@ with ``make formal-sva JOBS=1`` (55 s):
      - Tests
      - Result
    * - gate unit, ``sva.f``
-     - ``commit_discard_8``, ``queued_epochs_8``, ``forward_versions_8``, ``discard_state_8``, ``post_exit_drain_8``, ``device_write_order_8``, and ``random_8`` and ``random_256`` at seeds 1 to 3
+     - ``commit_discard_8``, ``queued_epochs_8``, ``forward_versions_8``,
+       ``discard_state_8``, ``post_exit_drain_8``, ``device_write_order_8``,
+       and ``random_8`` and ``random_256`` at seeds 1 to 3
      - 12 runs pass
    * - top level, ``sva.f``
-     - ``lock_entry_exit``, ``mode_queue``, ``rollback_recover``, ``drain_timeout``, ``retry_limit_7``, ``device_replay``
-     - 6 runs pass
+     - ``lock_entry_exit``, ``mode_queue``, ``rollback_recover``,
+       ``drain_timeout``, ``retry_limit_7``, ``device_replay``,
+       ``ckpt_compare_mismatch``, ``fault_retry_limit``,
+       ``fault_restore_clear``
+     - 9 runs pass
    * - gate unit, ``sva_reset.f``
      - ``reset_traffic_8``, ``reset_traffic_256``
-     - both fail on ``a_reset_quiet`` (case 1), listed as known
+     - 2 runs pass
    * - top level, ``sva_reset.f``
      - ``reset_regs``, ``reset_traffic``
-     - both fail on ``a_reset_quiet`` in the gates of both pairs (case 1), listed as known
+     - 2 runs pass
 
-One planted fault was run, on a copy of the RTL in which the drain reads open
-lines (the drain's ``commit_ptr`` tied to the tail pointer). In the simulator
-``a_line_after_commit`` fired in ``commit_discard_8``, and ``lines`` (at depth
-10) failed at step 7 on the same assertion in its formal form. No other planted
-fault was run.
+On the RTL before the restore fix, with the first six top-level tests only,
+all 22 runs passed as well. ``fault_restore_clear`` fails there on its own
+checks, and the commit checker does not fire in it, because the test ends
+before a second rollback could use the stale ``ckpt_restore_done`` of case 2.
+
+Two planted faults were run, each on a copy of the RTL. In the first the
+drain reads open lines (the drain's ``commit_ptr`` tied to the tail pointer).
+In the simulator ``a_line_after_commit`` fired in ``commit_discard_8``, and
+``lines`` (at depth 10) failed at step 7 on the same assertion in its formal
+form. In the second the checkpoint compare treats every pair of words as
+equal. In the simulator ``a_commit_words_equal`` fired in
+``ckpt_compare_mismatch``, and the test failed on its own check as well.

@@ -471,7 +471,8 @@ module cpo_commit_formal #(
     end
 
     always @(*) begin
-        if (CHECK_RULES && started && (!rst_q || !rst_qq)) assert (!lock_active && !gate_discard && !epoch_commit && !cfg_load);
+        if (CHECK_RULES && started && (!rst_q || !rst_qq))
+            assert (!lock_active && !gate_discard && !epoch_commit && !cfg_load);
         if (CHECK_RULES && live) begin
             if (epoch_commit) assert (lock_active && !gate_discard && drained[0]);
             if (lock_active && !lock_q) assert (!gate_discard && (&flushed));
