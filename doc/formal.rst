@@ -68,7 +68,9 @@ is free and stays fixed during a run.
 
 The sequencer runs with every timeout class at 2^8 cycles, the smallest in the
 specified range. Its other inputs are free, except that mode requests are SPLIT
-or LOCK, a fault clear comes only in ``CPO_PH_FAULT``, and the retry count
+or LOCK, a fault clear comes only while ``clear_ready`` is high (in
+``CPO_PH_FAULT``, but not in the cycle of a new fault or the next), and the
+retry count
 follows the checkpoint unit: it counts each ``rb_start``, clears at a commit
 that no rollback cancels and while the pair is out of lock, and
 ``retry_exceeded`` reports a count above RETRY_LIMIT in the cycle after
@@ -82,8 +84,9 @@ The commit proof runs ``cpo_seq`` and ``cpo_ckpt`` together in
 ``cpo_commit_formal``, built with IMG_WORDS = 4. IMAGE_WORDS is any value from
 1 to 4, the skew 1 to 3 cycles, RETRY_LIMIT 0 to 7, and all of them stay fixed
 during a run. The timeouts are at 2^8 cycles with the phase timer freed as in
-``phase_count``. Reset may come in any cycle, not only the first. The other
-units of the pair are free inputs under these rules:
+``phase_count``. Reset may come in any cycle, not only the first. Mode
+requests and fault clears follow the same rules as in the sequencer tasks.
+The other units of the pair are free inputs under these rules:
 
 * The comparator's mismatch and self-test failure, the gate's and log's status
   and checkpoint requests, and the primary's retire valids are free.
@@ -256,6 +259,10 @@ flush request in that time. N is IMAGE_WORDS.
        no fault came meanwhile, and for at least 5 cycles otherwise.
    * - ``cfg_load`` comes only outside lock mode.
      - The same.
+
+In the first cycle of a reset the sequencer's flops still hold their old
+values, because reset is synchronous, so that cycle is left out of the first
+rule. The gate is in reset in the same cycle.
 
 Two links of the chain stay outside the proofs. First, a held drain and the
 gate's idle pair side are connected through the core contract (a drained core
@@ -538,24 +545,23 @@ Each case gives the stimulus, the expected result and the result seen.
 2. A rollback released without its restore (``commit``, on the RTL before the
    restore fix)
 
-   Stimulus: a rollback with IMAGE_WORDS = 4 whose restore is stalled by a
-   core that holds its state port not ready. A fault comes in the first
-   restore cycle, the fault clear follows and the pair returns to split mode.
-   A new entry reaches lock, a comparator mismatch starts a second rollback,
-   and the cores' state ports become ready.
+   Stimulus: IMAGE_WORDS = 3. A comparator mismatch starts a rollback, and a
+   fault comes in the cycle its restore is requested, while a core holds its
+   state port not ready. The fault clear follows and the pair returns to
+   split mode. A new entry reaches lock, a second comparator mismatch starts
+   another rollback, and the state ports become ready.
 
-   Expected: the second rollback writes all four image words into both cores
-   before its release, so ``gate_discard`` stays high for at least N + 5
+   Expected: the second rollback writes all three image words into both cores
+   before its release, so ``gate_discard`` stays high for at least N + 5 = 8
    cycles.
 
    Seen: the checkpoint unit is still in the first restore, which the fault
    did not stop. That restore ends while the sequencer waits in
    ``CPO_PH_RB_RESTORE``, and its ``ckpt_restore_done`` releases the second
-   rollback 6 cycles after ``gate_discard`` rose, with none of its own words
-   written. The counterexample is 38 steps long.
+   rollback 7 cycles after ``gate_discard`` rose, with none of its own words
+   written. The assertion fails at step 38.
 
-   Fix: a fault now stops the restore, and the proof passes on that RTL (see
-   Results).
+   Fix: a fault now stops the restore, and ``commit`` passes on that RTL.
 
 What is not proved
 ------------------
