@@ -120,7 +120,7 @@ The four proofs of the requirements map onto the tasks as follows.
    * - No write reaches the fabric before its epoch commits on matching
        states.
      - ``lines`` (line addresses), ``writes`` (bytes), and ``commit`` and
-       ``commit_words`` for the commit itself
+       the ``commit_words`` tasks for the commit itself
    * - Every committed write leaves exactly once, in order per ID.
      - ``lines`` (line addresses and order), ``writes`` (bytes)
    * - Reads see the youngest bytes.
@@ -161,12 +161,13 @@ The four proofs of the requirements map onto the tasks as follows.
        up to the commit cycle. The gate's control rules hold (see the next
        table).
      - commit proof
-   * - ``commit_words``
+   * - ``commit_words``, ``commit_words_4``, ``commit_words_deep``
      - cpo_ckpt, cpo_seq
      - When ``epoch_commit`` rises and W is below IMAGE_WORDS, both cores
        answered a read of W in this checkpoint and the two words are equal.
        Because W is free, this holds for every word of the image.
-     - commit proof
+     - commit proof, with IMAGE_WORDS 1 to 3 in ``commit_words`` and 4 in
+       ``commit_words_4``
    * - ``lines``, ``lines_deep``
      - cpo_gate
      - Line-level ordering. Every AW that the gate issues from a line comes
@@ -337,7 +338,7 @@ they share the whole model. In CI the byte-level checks on committed writes
 and the forwarding of gated bytes therefore remain unproved, and ``lines``
 stands in for them at line level.
 
-``commit`` is a full proof and has no depth. For ``commit_words`` the cover
+``commit`` is a full proof and has no depth. For the word check the cover
 task ``cover_commit`` gives the first step of each scenario, on the current
 RTL where it got that far and otherwise on the RTL before the restore fix
 (marked *):
@@ -362,9 +363,11 @@ RTL where it got that far and otherwise on the RTL before the restore fix
      - not reached by step 25*
 
 The compare takes one word a cycle, so a commit of N words first appears at
-step 18 + N. ``commit_words`` at depth 21 (steps 0 to 20) therefore covers
-the first commit of a run with an image of one or two words, and no second
-checkpoint. ``commit_words_deep`` at depth 26 reaches a commit of four words.
+step 18 + N. The word check is split by image size so that each task reaches
+the first commit of its sizes within 600 s. ``commit_words`` (1 to 3 words)
+runs to depth 22, steps 0 to 21, and ``commit_words_4`` to depth 23, steps 0
+to 22. Neither reaches a second checkpoint. ``commit_words_deep`` runs every
+size to depth 26.
 
 The sequencer tasks are full proofs and have no depth.
 
@@ -576,8 +579,8 @@ What is not proved
   as free inputs under their rules. ``commit`` proves those rules on the
   sequencer and checkpoint unit, except for the two links named under Rules
   the gate takes as given.
-* ``commit_words`` is bounded. In CI it covers the first checkpoint of a run
-  with an image of one or two words (see Depths). ABC's PDR did not prove
+* The word check is bounded. In CI it covers the first checkpoint of a run
+  and no second one (see Depths). ABC's PDR did not prove
   the word check within 600 s, even with each state word reduced to one
   replicated bit, so no unbounded proof of it exists.
 * The commit proof leaves out ``cpo_align`` and the delay lines. The transfer

@@ -1,13 +1,15 @@
 [tasks]
 commit rules_env ci
 commit_words words_env ci
+commit_words_4 words_env ci
 commit_words_deep words_env deep
 cover_commit cover_env deep
 
 [options]
 rules_env: mode prove
 words_env: mode bmc
-commit_words: depth 21
+commit_words: depth 22
+commit_words_4: depth 23
 commit_words_deep: depth 26
 cover_env: mode cover
 cover_env: depth 30
@@ -22,7 +24,9 @@ cover_env: smtbmc yices
 
 [script]
 rules_env: read_slang --top cpo_commit_formal -G CHECK_WORDS=0 -f rtl/cpo_top.f cpo_commit_formal.sv
-words_env: read_slang --top cpo_commit_formal -G CHECK_COMMIT=0 -G CHECK_RULES=0 -f rtl/cpo_top.f cpo_commit_formal.sv
+commit_words: read_slang --top cpo_commit_formal -G CHECK_COMMIT=0 -G CHECK_RULES=0 -G WORDS_MAX=3 -f rtl/cpo_top.f cpo_commit_formal.sv
+commit_words_4: read_slang --top cpo_commit_formal -G CHECK_COMMIT=0 -G CHECK_RULES=0 -G WORDS_MIN=4 -f rtl/cpo_top.f cpo_commit_formal.sv
+commit_words_deep: read_slang --top cpo_commit_formal -G CHECK_COMMIT=0 -G CHECK_RULES=0 -f rtl/cpo_top.f cpo_commit_formal.sv
 cover_env: read_slang --top cpo_commit_formal -G CHECK_COMMIT=0 -G CHECK_WORDS=0 -G CHECK_RULES=0 -G COVER=1 -f rtl/cpo_top.f cpo_commit_formal.sv
 prep -top cpo_commit_formal
 flatten

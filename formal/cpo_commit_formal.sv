@@ -4,6 +4,8 @@
 
 module cpo_commit_formal #(
     parameter int IMG_WORDS = 4,
+    parameter int WORDS_MIN = 1,
+    parameter int WORDS_MAX = IMG_WORDS,
     parameter int SKEW_MAX = 3,
     parameter int ROLLBACK_EXTRA = 6,
     parameter int CLEAR_MIN = 6,
@@ -242,7 +244,7 @@ module cpo_commit_formal #(
     end
 
     always @(*) begin
-        assume (cfg_img_words >= 1 && cfg_img_words <= IMG_WORDS);
+        assume (cfg_img_words >= WORDS_MIN && cfg_img_words <= WORDS_MAX);
         assume (cfg_interval >= `CPO_INTERVAL_MIN && cfg_interval <= `CPO_INTERVAL_MAX);
         assume (cfg_idle_log >= `CPO_IDLE_LOG_MIN && cfg_idle_log <= `CPO_IDLE_LOG_MAX);
         assume (watch_word < IMG_WORDS);
