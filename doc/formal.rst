@@ -374,13 +374,19 @@ The sequencer tasks are full proofs and have no depth.
 Results
 -------
 
-The CI set was last run with ``make formal FORMAL_JOBS=3`` on a host with 8
+The CI set was last run with ``make formal FORMAL_JOBS=2`` on a host with 8
 hardware threads that other builds loaded at the same time (a load average
-between 15 and 50 during the run), on the RTL in which a fault stops a
+between 7 and 17 during the run), on the RTL in which a fault stops a
 rollback's restore. Every task passed. The wall-clock and CPU time of each
-task are below, and the whole target took 8 minutes. A task's CPU time is
-roughly what it would take on an idle host. The gate's RTL was not changed by
-the restore fix, so its tasks give the same results on the RTL before it.
+task are below, and the whole target took 11 minutes. A task's CPU time is
+roughly what it would take on an idle host. With the default of 4 tasks at a
+time the target is bounded by ``commit_words`` and ``lines``. The gate's RTL
+was not changed by the restore fix, so its tasks give the same results on the
+RTL before it.
+
+The word tasks are the ones closest to their limit. Under a load average near
+50, in an earlier run, ``commit_words`` took 525 s at depth 21 with all four
+image sizes in one task, and ``lines`` took 480 s.
 
 .. list-table::
    :header-rows: 1
@@ -395,67 +401,76 @@ the restore fix, so its tasks give the same results on the RTL before it.
    * - ``lines``
      - smtbmc Bitwuzla
      - 16
-     - 480 s
-     - 198 s
+     - 250 s
+     - 195 s
+     - pass to the depth
+   * - ``commit_words_4``
+     - smtbmc Yices
+     - 23
+     - 190 s
+     - 134 s
      - pass to the depth
    * - ``commit_words``
      - smtbmc Yices
-     - 21
-     - 295 s
-     - 112 s
+     - 22
+     - 345 s
+     - 221 s
      - pass to the depth
    * - ``writes``
      - smtbmc Bitwuzla
      - 7
-     - 121 s
-     - 55 s
+     - 74 s
+     - 48 s
      - pass to the depth
    * - ``reads``
      - smtbmc Bitwuzla
      - 9
-     - 165 s
-     - 65 s
+     - 91 s
+     - 62 s
      - pass to the depth
    * - ``commit``
      - abc pdr
      - full proof
-     - 143 s
-     - 49 s
+     - 94 s
+     - 46 s
      - pass
    * - ``phase_count``
      - abc pdr
      - full proof, retry limit 0 to 3
-     - 119 s
-     - 42 s
+     - 140 s
+     - 100 s
      - pass
    * - ``reset``
      - smtbmc Bitwuzla
      - 6
-     - 52 s
-     - 27 s
+     - 59 s
+     - 33 s
      - pass to the depth
    * - ``phase_time``
      - smtbmc Yices
      - full proof (4-induction)
-     - 2 s
+     - 1 s
      - 1 s
      - pass
 
-On the RTL before the restore fix, ``commit_words`` passed to depth 21 in
-476 s, and ``commit`` failed. A run of ``commit`` found the counterexample of
+On the RTL before the restore fix, the word check passed to depth 21 in
+476 s with all four image sizes in one task (the split tasks were not run
+there), and ``commit`` failed. A run of ``commit`` found the counterexample of
 case 2 at step 38 after 59 s of CPU time. A later run in the form above timed
 out after 602 s (118 s of CPU time) without an answer, which also counts as
 failed.
 
 The word check was also run on a copy of the RTL in which the compare looks
-at the low 32 bits of each word only. ``commit_words`` failed at step 19.
+at the low 32 bits of each word only. The word check, as one task at depth
+21, failed at step 19.
 
 ``make formal-deep`` was run task by task, with two tasks at a time, on the
 same host but with less load, and on the RTL before the restore fix. The
 sequencer changed with that fix, so ``phase_count_deep`` has not been run on
 the current RTL. The run time of PDR varies from run to run: an earlier run
-of ``phase_count_deep`` took 914 s. ``cover_commit`` ran on the current RTL
-and was stopped in step 22.
+of ``phase_count_deep`` took 914 s. ``cover_commit`` and
+``commit_words_deep`` ran on the current RTL, beside other proofs, and
+``cover_commit`` was stopped in step 22.
 
 .. list-table::
    :header-rows: 1
