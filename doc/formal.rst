@@ -595,9 +595,12 @@ What is not proved
   sequencer and checkpoint unit, except for the two links named under Rules
   the gate takes as given.
 * The word check is bounded. In CI it covers the first checkpoint of a run
-  and no second one (see Depths). ABC's PDR did not prove
-  the word check within 600 s, even with each state word reduced to one
-  replicated bit, so no unbounded proof of it exists.
+  and no second one (see Depths). ABC's PDR did not prove it within 600 s,
+  even with each state word reduced to one replicated bit, so no unbounded
+  proof of it exists.
+* The commit proof takes the comparator's ``cmp_mismatch`` as a free input.
+  That the comparator flags every divergence is shown only by the top-level
+  tests.
 * The commit proof leaves out ``cpo_align`` and the delay lines. The transfer
   unit's state writes, the entry verify and the restore's data are not
   checked, only the compare that decides a commit.
