@@ -367,7 +367,8 @@ step 18 + N. The word check is split by image size so that each task reaches
 the first commit of its sizes within 600 s. ``commit_words`` (1 to 3 words)
 runs to depth 22, steps 0 to 21, and ``commit_words_4`` to depth 23, steps 0
 to 22. Neither reaches a second checkpoint. ``commit_words_deep`` runs every
-size to depth 26.
+size to depth 26, which still ends before a second commit (not reached by
+step 25).
 
 The sequencer tasks are full proofs and have no depth.
 
@@ -529,9 +530,10 @@ of ``phase_count_deep`` took 914 s. ``cover_commit`` and
    * - ``commit_words_deep``
      - smtbmc Yices
      - 26
-     - @@DEEPWALL@@
-     - @@DEEPCPU@@
-     - @@DEEPRES@@
+     - 1584 s
+     - 1312 s
+     - pass to the depth, which reaches a commit of every image size but no
+       second checkpoint
 
 Taken together, ``phase_time`` and ``phase_count_deep`` show that every mode
 request ends in its target mode or in fault mode within 108 x (2^8 + 4) cycles
