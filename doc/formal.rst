@@ -340,8 +340,7 @@ stands in for them at line level.
 
 ``commit`` is a full proof and has no depth. For the word check the cover
 task ``cover_commit`` gives the first step of each scenario, on the current
-RTL where it got that far and otherwise on the RTL before the restore fix
-(marked *):
+RTL where it got that far and otherwise on the RTL before the restore fix:
 
 .. list-table::
    :header-rows: 1
@@ -350,7 +349,7 @@ RTL where it got that far and otherwise on the RTL before the restore fix
    * - Scenario
      - First step
    * - the end of a discard after a fault and its clear
-     - 17 (16*)
+     - 17 (16 before the fix)
    * - the end of a discard after a rollback
      - 18
    * - a commit
@@ -358,9 +357,9 @@ RTL where it got that far and otherwise on the RTL before the restore fix
    * - a commit with IMAGE_WORDS = 4
      - 22
    * - an exit (``lock_active`` falls outside discard state)
-     - 23*
+     - 23 (before the fix)
    * - a second commit in one run
-     - not reached by step 25*
+     - not reached by step 25 (before the fix)
 
 The compare takes one word a cycle, so a commit of N words first appears at
 step 18 + N. The word check is split by image size so that each task reaches
