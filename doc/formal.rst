@@ -1,14 +1,15 @@
 Formal proofs
 =============
 
-The formal proofs check the two units whose ordering and progress rules
-simulation misses most easily: the gated write buffer (``cpo_gate``) and the
-phase sequencer (``cpo_seq``). Each proof wraps its unit in a property module
-under ``formal/``. The module instantiates the unit, drives every input through
-assumptions that encode the AXI rules and the core contract, keeps a small
-reference of what the unit must do, and states the properties as immediate
-assertions. SymbiYosys runs them at small sizes, with Yosys reading the RTL and
-the property modules through its built-in SystemVerilog frontend.
+The formal proofs check the units whose ordering and progress rules simulation
+misses most easily: the gated write buffer (``cpo_gate``), the phase sequencer
+(``cpo_seq``), and the checkpoint unit (``cpo_ckpt``) together with the
+sequencer where they decide a commit. Each proof wraps its units in a property
+module under ``formal/``. The module instantiates the units, drives every input
+through assumptions that encode the AXI rules and the core contract, keeps a
+small reference of what the units must do, and states the properties as
+immediate assertions. SymbiYosys runs them at small sizes, with Yosys reading
+the RTL and the property modules through its built-in SystemVerilog frontend.
 
 Running the proofs
 ------------------
@@ -24,9 +25,10 @@ per task, and a failing task leaves its counterexample there as a VCD trace.
 
 ``make formal-deep`` runs the longer tasks of ``formal/tasks_deep.txt`` in the
 same way, with work in ``build/formal-deep/`` and a time limit of 4 hours a
-task (1 hour for ``phase_count_deep``). It is not part of CI.
+task (1 hour for ``phase_count_deep`` and the tasks of ``commit.sby``). It is
+not part of CI.
 
-``FORMAL_JOBS`` (default 2) sets how many tasks run at once, and
+``FORMAL_JOBS`` (default 4) sets how many tasks run at once, and
 ``FORMAL_ONLY`` takes a comma-separated list of task names. You need ``sby``,
 Yosys with ``read_slang``, Bitwuzla, Yices and ABC on the path.
 
@@ -66,7 +68,9 @@ is free and stays fixed during a run.
 
 The sequencer runs with every timeout class at 2^8 cycles, the smallest in the
 specified range. Its other inputs are free, except that mode requests are SPLIT
-or LOCK, a fault clear comes only in ``CPO_PH_FAULT``, and the retry count
+or LOCK, a fault clear comes only while ``clear_ready`` is high (in
+``CPO_PH_FAULT``, but not in the cycle of a new fault or the next), and the
+retry count
 follows the checkpoint unit: it counts each ``rb_start``, clears at a commit
 that no rollback cancels and while the pair is out of lock, and
 ``retry_exceeded`` reports a count above RETRY_LIMIT in the cycle after
@@ -75,6 +79,32 @@ that no rollback cancels and while the pair is out of lock, and
 the phase timer (``tmo_count_reg`` takes any value in any cycle), so a timeout
 may end a phase at any time. That only adds behaviour, so a pass still holds
 for the real timer.
+
+The commit proof runs ``cpo_seq`` and ``cpo_ckpt`` together in
+``cpo_commit_formal``, built with IMG_WORDS = 4. IMAGE_WORDS is any value from
+1 to 4, the skew 1 to 3 cycles, RETRY_LIMIT 0 to 7, and all of them stay fixed
+during a run. The timeouts are at 2^8 cycles with the phase timer freed as in
+``phase_count``. Reset may come in any cycle, not only the first. Mode
+requests and fault clears follow the same rules as in the sequencer tasks.
+The other units of the pair are free inputs under these rules:
+
+* The comparator's mismatch and self-test failure, the gate's and log's status
+  and checkpoint requests, and the primary's retire valids are free.
+* The transfer unit (``cpo_align``) answers with ``align_done`` only while an
+  operation the sequencer started is running, and writes the image only
+  during an entry operation. Its state port multiplexer is left out, so
+  ``cpo_ckpt`` drives the cores' state ports directly.
+* Each core raises ``drain_ack`` or ``flush_ack`` only if it saw the request
+  in the previous cycle, so an ack falls at the latest in the cycle after its
+  request. A core with ``drain_ack`` high has its state port ready. Read
+  responses come back in order after a fixed latency of 1 to 4 cycles, chosen
+  per core, with free data.
+* In lock mode, while the sequencer does not drive the checker directly, the
+  checker sees the primary's drain and flush requests delayed by the skew.
+
+A chosen image word W (free, fixed during a run) is watched. For each core the
+proof keeps the data of the first response for W to a read issued in the
+current checkpoint, where a checkpoint starts with the ``ckpt_start`` pulse.
 
 Properties
 ----------
@@ -87,8 +117,10 @@ The four proofs of the requirements map onto the tasks as follows.
 
    * - Proof
      - Tasks
-   * - No write reaches the fabric before its epoch commits.
-     - ``lines`` (line addresses), ``writes`` (bytes)
+   * - No write reaches the fabric before its epoch commits on matching
+       states.
+     - ``lines`` (line addresses), ``writes`` (bytes), and ``commit`` and
+       the ``commit_words`` tasks for the commit itself
    * - Every committed write leaves exactly once, in order per ID.
      - ``lines`` (line addresses and order), ``writes`` (bytes)
    * - Reads see the youngest bytes.
@@ -120,6 +152,22 @@ The four proofs of the requirements map onto the tasks as follows.
        ahead of it and its own, each with every rollback that the retry limit
        allows.
      - as above
+   * - ``commit``
+     - cpo_ckpt, cpo_seq
+     - ``epoch_commit`` comes only in a checkpoint that has started and not
+       yet committed, so at most once per checkpoint. No comparator mismatch
+       came from the checkpoint's start up to the cycle before the commit,
+       and no ``rb_start``, ``ckpt_abort`` or ``fault_event`` from the start
+       up to the commit cycle. The gate's control rules hold (see the next
+       table).
+     - commit proof
+   * - ``commit_words``, ``commit_words_4``, ``commit_words_deep``
+     - cpo_ckpt, cpo_seq
+     - When ``epoch_commit`` rises and W is below IMAGE_WORDS, both cores
+       answered a read of W in this checkpoint and the two words are equal.
+       Because W is free, this holds for every word of the image.
+     - commit proof, with IMAGE_WORDS 1 to 3 in ``commit_words`` and 4 in
+       ``commit_words_4``
    * - ``lines``, ``lines_deep``
      - cpo_gate
      - Line-level ordering. Every AW that the gate issues from a line comes
@@ -159,11 +207,77 @@ The four proofs of the requirements map onto the tasks as follows.
      - Cover statements that show how deep a run must go to reach each
        scenario (see the next section).
      - as ``lines`` and ``reads``
+   * - ``cover_commit``
+     - cpo_ckpt, cpo_seq
+     - Cover statements for a commit, a second commit, the end of a discard
+       after a rollback and after a fault, and an exit.
+     - commit proof
 
 Reads are switched off in ``lines`` because the read path only delays the
 freeing of lines, and without it the task reaches a depth at which lines
 drain. The byte-level checks of ``writes`` cost far more per step, so that task
 runs shallower and the line-level checks are its backstop.
+
+Rules the gate takes as given
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The gate proofs take ``lock_active``, ``gate_discard``, ``epoch_commit`` and
+``cfg_load`` as inputs under the rules in the left column. The ``commit`` task
+asserts the rule in the right column on the outputs of ``cpo_seq`` and
+``cpo_ckpt``. A core counts as held drained from a cycle in which it shows
+``drain_ack`` while its drain request is high, for as long as that request
+stays high, and as held flushed once it has also shown ``flush_ack`` to a
+flush request in that time. N is IMAGE_WORDS.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Assumption in the gate proofs
+     - Assertion in ``commit``
+   * - All four are low while ``rst_n`` is low.
+     - All four are low in the two cycles after every cycle in which
+       ``rst_n`` is low.
+   * - ``epoch_commit`` comes only in lock mode outside discard state, with no
+       write in progress and every B handed over.
+     - ``epoch_commit`` comes only with ``lock_active`` high, ``gate_discard``
+       low and the primary held drained up to the cycle before.
+   * - ``lock_active`` rises only with the pair idle and outside discard
+       state.
+     - When ``lock_active`` rises, ``gate_discard`` is low and both cores are
+       held drained and flushed up to the cycle before.
+   * - ``lock_active`` falls only in discard state, or with the open epoch
+       empty and no write in progress.
+     - When ``lock_active`` falls, ``gate_discard`` is high, or an
+       ``epoch_commit`` came while the primary was held drained and it has
+       stayed held since.
+   * - ``gate_discard`` rises only in lock mode.
+     - The same.
+   * - ``gate_discard`` falls only with the pair idle, at least 16 cycles
+       after it rose.
+     - When ``gate_discard`` falls, both cores are held drained and flushed.
+       It has been high for at least N + 5 cycles if a rollback raised it and
+       no fault came meanwhile, and for at least 5 cycles otherwise.
+   * - ``cfg_load`` comes only outside lock mode.
+     - The same.
+
+In the first cycle of a reset the sequencer's flops still hold their old
+values, because reset is synchronous, so that cycle is left out of the first
+rule. The gate is in reset in the same cycle.
+
+Two links of the chain stay outside the proofs. First, a held drain and the
+gate's idle pair side are connected through the core contract (a drained core
+issues no new request and has every write answered), the register slice of
+``cpo_rep`` and ``cpo_axi_mux``, which no proof covers. Second, the 16-cycle
+minimum of a discard is shown only after a rollback at the specified image
+sizes (N of 64 or more). After a fault the discard ends with the fault
+clear's drain, flush and state writes, which the proof bounds by 5 cycles
+only, because the transfer unit is a free input there. A discard rises at
+step 2 at the earliest, so no gate task up to depth 18 reaches the end of a
+discard. The 16-cycle rule therefore changes none of their results, and in
+return they show nothing about the gate after a discard ends. A run of
+``lines`` with the rule at 6 cycles passed to step 14 and was stopped after
+7 minutes in step 15.
 
 Depths and what they leave out
 ------------------------------
@@ -214,62 +328,149 @@ Each CI depth therefore leaves out the following:
 * No gate task reaches a second epoch that commits after a discard of 16
   cycles, or a line freed and allocated again.
 
+Raising ``writes`` and ``reads`` to depth 14, where a commit, the drain of its
+line and the line's B all fit, does not fit the 600 s limit of a CI task.
+Two runs of ``writes`` at depth 14 on this host were stopped in step 8, one
+with reads (step 8 reached after 273 s) and one without (after 194 s). Each
+step took about three times as long as the one before, so step 13 would need
+hours. Splitting the byte checks into separate tasks does not help, because
+they share the whole model. In CI the byte-level checks on committed writes
+and the forwarding of gated bytes therefore remain unproved, and ``lines``
+stands in for them at line level.
+
+``commit`` is a full proof and has no depth. For the word check the cover
+task ``cover_commit`` gives the first step of each scenario, on the current
+RTL where it got that far and otherwise on the RTL before the restore fix:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Scenario
+     - First step
+   * - the end of a discard after a fault and its clear
+     - 17 (16 before the fix)
+   * - the end of a discard after a rollback
+     - 18
+   * - a commit
+     - 19
+   * - a commit with IMAGE_WORDS = 4
+     - 22
+   * - an exit (``lock_active`` falls outside discard state)
+     - 23 (before the fix)
+   * - a second commit in one run
+     - not reached by step 25 (before the fix)
+
+The compare takes one word a cycle, so a commit of N words first appears at
+step 18 + N. The word check is split by image size so that each task reaches
+the first commit of its sizes within 600 s. ``commit_words`` (1 to 3 words)
+runs to depth 22, steps 0 to 21, and ``commit_words_4`` to depth 23, steps 0
+to 22. Neither reaches a second checkpoint. ``commit_words_deep`` runs every
+size to depth 26, which still ends before a second commit (not reached by
+step 25).
+
 The sequencer tasks are full proofs and have no depth.
 
 Results
 -------
 
-The CI set was last run with ``make formal FORMAL_JOBS=3`` on a host with 8
-hardware threads that other builds shared at the same time, on the RTL that
-opens every port from a reset flop. Every task passed. The wall-clock time of
-each task is below, and the whole target took about 4 minutes.
+The CI set was last run with ``make formal FORMAL_JOBS=2`` on a host with 8
+hardware threads that other builds loaded at the same time (a load average
+between 7 and 17 during the run), on the RTL in which a fault stops a
+rollback's restore. Every task passed. The wall-clock and CPU time of each
+task are below, and the whole target took 11 minutes. A task's CPU time is
+roughly what it would take on an idle host. With the default of 4 tasks at a
+time the target is bounded by ``commit_words`` and ``lines``. The gate's RTL
+was not changed by the restore fix, so its tasks give the same results on the
+RTL before it.
+
+The word tasks are the ones closest to their limit. Under a load average near
+50, in an earlier run, ``commit_words`` took 525 s at depth 21 with all four
+image sizes in one task, and ``lines`` took 480 s.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 18 30 12 24
+   :widths: 16 18 24 12 12 18
 
    * - Task
      - Engine
      - Depth
      - Wall time
+     - CPU time
      - Result
-   * - ``phase_time``
-     - smtbmc Yices
-     - full proof (4-induction)
-     - 1 s
-     - pass
-   * - ``phase_count``
-     - abc pdr
-     - full proof, retry limit 0 to 3
-     - 40 s
-     - pass
    * - ``lines``
      - smtbmc Bitwuzla
      - 16
-     - 179 s
+     - 250 s
+     - 195 s
+     - pass to the depth
+   * - ``commit_words_4``
+     - smtbmc Yices
+     - 23
+     - 190 s
+     - 134 s
+     - pass to the depth
+   * - ``commit_words``
+     - smtbmc Yices
+     - 22
+     - 345 s
+     - 221 s
      - pass to the depth
    * - ``writes``
      - smtbmc Bitwuzla
      - 7
-     - 50 s
+     - 74 s
+     - 48 s
      - pass to the depth
    * - ``reads``
      - smtbmc Bitwuzla
      - 9
-     - 63 s
+     - 91 s
+     - 62 s
      - pass to the depth
+   * - ``commit``
+     - abc pdr
+     - full proof
+     - 94 s
+     - 46 s
+     - pass
+   * - ``phase_count``
+     - abc pdr
+     - full proof, retry limit 0 to 3
+     - 140 s
+     - 100 s
+     - pass
    * - ``reset``
      - smtbmc Bitwuzla
      - 6
-     - 30 s
+     - 59 s
+     - 33 s
      - pass to the depth
+   * - ``phase_time``
+     - smtbmc Yices
+     - full proof (4-induction)
+     - 1 s
+     - 1 s
+     - pass
 
-An earlier run on the RTL before that change found the case below in
-``reset`` and passed the other five tasks.
+On the RTL before the restore fix, the word check passed to depth 21 in
+476 s with all four image sizes in one task (the split tasks were not run
+there), and ``commit`` failed. A run of ``commit`` found the counterexample of
+case 2 at step 38 after 59 s of CPU time. A later run in the form above timed
+out after 602 s (118 s of CPU time) without an answer, which also counts as
+failed.
+
+The word check was also run on a copy of the RTL in which the compare looks
+at the low 32 bits of each word only. The word check, as one task at depth
+21, failed at step 19.
 
 ``make formal-deep`` was run task by task, with two tasks at a time, on the
-same host. The run time of PDR varies from run to run: an earlier run of
-``phase_count_deep`` on the same RTL took 914 s.
+same host but with less load, and on the RTL before the restore fix. The
+sequencer changed with that fix, so ``phase_count_deep`` has not been run on
+the current RTL. The run time of PDR varies from run to run: an earlier run
+of ``phase_count_deep`` took 914 s. ``cover_commit`` and
+``commit_words_deep`` ran on the current RTL, beside other proofs, and
+``cover_commit`` was stopped in step 22.
 
 .. list-table::
    :header-rows: 1
@@ -318,6 +519,20 @@ same host. The run time of PDR varies from run to run: an earlier run of
      - not run
      - not run
      - not run
+   * - ``cover_commit``
+     - smtbmc Yices
+     - 30
+     - 600 s (stopped)
+     - not recorded
+     - four of six covers reached by step 22, the exit and a second commit
+       not by then, so it counts as failed
+   * - ``commit_words_deep``
+     - smtbmc Yices
+     - 26
+     - 1584 s
+     - 1312 s
+     - pass to the depth, which reaches a commit of every image size but no
+       second checkpoint
 
 Taken together, ``phase_time`` and ``phase_count_deep`` show that every mode
 request ends in its target mode or in fault mode within 108 x (2^8 + 4) cycles
@@ -346,6 +561,27 @@ Each case gives the stimulus, the expected result and the result seen.
    Fix: every unit now opens its ports from a flop that reset clears, and
    the task passes.
 
+2. A rollback released without its restore (``commit``, on the RTL before the
+   restore fix)
+
+   Stimulus: IMAGE_WORDS = 3. A comparator mismatch starts a rollback, and a
+   fault comes in the cycle its restore is requested, while a core holds its
+   state port not ready. The fault clear follows and the pair returns to
+   split mode. A new entry reaches lock, a second comparator mismatch starts
+   another rollback, and the state ports become ready.
+
+   Expected: the second rollback writes all three image words into both cores
+   before its release, so ``gate_discard`` stays high for at least N + 5 = 8
+   cycles.
+
+   Seen: the checkpoint unit is still in the first restore, which the fault
+   did not stop. That restore ends while the sequencer waits in
+   ``CPO_PH_RB_RESTORE``, and its ``ckpt_restore_done`` releases the second
+   rollback 7 cycles after ``gate_discard`` rose, with none of its own words
+   written. The assertion fails at step 38.
+
+   Fix: a fault now stops the restore, and ``commit`` passes on that RTL.
+
 What is not proved
 ------------------
 
@@ -355,8 +591,20 @@ What is not proved
   only by ``writes`` and ``reads``, at their smaller depths.
 * Only the chosen bytes are watched in a run. They are free, so the proof
   covers every choice, but the byte-level checks look at those bytes alone.
-* ``epoch_commit`` is a free input under the rules above. That a commit comes
-  only on matching states is the checkpoint unit's job and is not proved here.
+* The gate proofs take ``epoch_commit``, ``lock_active`` and ``gate_discard``
+  as free inputs under their rules. ``commit`` proves those rules on the
+  sequencer and checkpoint unit, except for the two links named under Rules
+  the gate takes as given.
+* The word check is bounded. In CI it covers the first checkpoint of a run
+  and no second one (see Depths). ABC's PDR did not prove it within 600 s,
+  even with each state word reduced to one replicated bit, so no unbounded
+  proof of it exists.
+* The commit proof takes the comparator's ``cmp_mismatch`` as a free input.
+  That the comparator flags every divergence is shown only by the top-level
+  tests.
+* The commit proof leaves out ``cpo_align`` and the delay lines. The transfer
+  unit's state writes, the entry verify and the restore's data are not
+  checked, only the compare that decides a commit.
 * The gate's timing targets (throughput, B and AR latency, the side-slot hold
   of skew + 4 cycles), the watermark and open-limit checkpoint requests, the
   protocol-error pulses and device-read issue rules beyond ordering are not
@@ -394,18 +642,22 @@ checkers under ``dv/sva/``.
    * - ``cpo_gate_reset_sva.sv``
      - cpo_gate
      - the checks of the ``reset`` task
+   * - ``cpo_commit_props_sva.sv``
+     - cpo_pair
+     - the checks of ``commit`` and ``commit_words``, with every image word
+       kept rather than one watched word
 
 In simulation the watched byte is the first byte that the gate takes in lock
 mode, and values are compared as written rather than by sequence number.
-``formal/sva/sva.f`` lists the first two files and ``formal/sva/sva_reset.f``
-all three.
+``formal/sva/sva.f`` lists the sequencer, gate and commit checkers, and
+``formal/sva/sva_reset.f`` adds the reset checker.
 
 ``make formal-sva`` runs, in the simulator, a few gate tests with
 ``formal/sva/sva.f`` added to the gate's own testbench, a few top-level tests
 with it added next to ``dv/sva/sva.f``, and the reset tests of both with
-``formal/sva/sva_reset.f``. The reset tests that fail as the case above
-predicts are listed in ``formal/sva/known_issues.txt``. The results of one run, measured
-with ``make formal-sva JOBS=1`` (55 s):
+``formal/sva/sva_reset.f``. Known failures with the reset checker would be
+listed in ``formal/sva/known_issues.txt``, which is empty. The results of one
+run on the current RTL, measured with ``make formal-sva JOBS=2``:
 
 .. list-table::
    :header-rows: 1
@@ -415,20 +667,32 @@ with ``make formal-sva JOBS=1`` (55 s):
      - Tests
      - Result
    * - gate unit, ``sva.f``
-     - ``commit_discard_8``, ``queued_epochs_8``, ``forward_versions_8``, ``discard_state_8``, ``post_exit_drain_8``, ``device_write_order_8``, and ``random_8`` and ``random_256`` at seeds 1 to 3
+     - ``commit_discard_8``, ``queued_epochs_8``, ``forward_versions_8``,
+       ``discard_state_8``, ``post_exit_drain_8``, ``device_write_order_8``,
+       and ``random_8`` and ``random_256`` at seeds 1 to 3
      - 12 runs pass
    * - top level, ``sva.f``
-     - ``lock_entry_exit``, ``mode_queue``, ``rollback_recover``, ``drain_timeout``, ``retry_limit_7``, ``device_replay``
-     - 6 runs pass
+     - ``lock_entry_exit``, ``mode_queue``, ``rollback_recover``,
+       ``drain_timeout``, ``retry_limit_7``, ``device_replay``,
+       ``ckpt_compare_mismatch``, ``fault_retry_limit``,
+       ``fault_restore_clear``
+     - 9 runs pass
    * - gate unit, ``sva_reset.f``
      - ``reset_traffic_8``, ``reset_traffic_256``
-     - both fail on ``a_reset_quiet`` (case 1), listed as known
+     - 2 runs pass
    * - top level, ``sva_reset.f``
      - ``reset_regs``, ``reset_traffic``
-     - both fail on ``a_reset_quiet`` in the gates of both pairs (case 1), listed as known
+     - 2 runs pass
 
-One planted fault was run, on a copy of the RTL in which the drain reads open
-lines (the drain's ``commit_ptr`` tied to the tail pointer). In the simulator
-``a_line_after_commit`` fired in ``commit_discard_8``, and ``lines`` (at depth
-10) failed at step 7 on the same assertion in its formal form. No other planted
-fault was run.
+On the RTL before the restore fix, with the first six top-level tests only,
+all 22 runs passed as well. ``fault_restore_clear`` fails there on its own
+checks, and the commit checker does not fire in it, because the test ends
+before a second rollback could use the stale ``ckpt_restore_done`` of case 2.
+
+Two planted faults were run, each on a copy of the RTL. In the first the
+drain reads open lines (the drain's ``commit_ptr`` tied to the tail pointer).
+In the simulator ``a_line_after_commit`` fired in ``commit_discard_8``, and
+``lines`` (at depth 10) failed at step 7 on the same assertion in its formal
+form. In the second the checkpoint compare treats every pair of words as
+equal. In the simulator ``a_commit_words_equal`` fired in
+``ckpt_compare_mismatch``, and the test failed on its own check as well.
