@@ -130,110 +130,7 @@ module tb_top;
   wire s_apb_pslverr;
   wire [1:0] fault_o;
 
-  cpo_top dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_axi_awid(s_axi_awid),
-      .s_axi_awaddr(s_axi_awaddr),
-      .s_axi_awlen(s_axi_awlen),
-      .s_axi_awsize(s_axi_awsize),
-      .s_axi_awburst(s_axi_awburst),
-      .s_axi_awlock(s_axi_awlock),
-      .s_axi_awcache(s_axi_awcache),
-      .s_axi_awprot(s_axi_awprot),
-      .s_axi_awvalid(s_axi_awvalid),
-      .s_axi_awready(s_axi_awready),
-      .s_axi_wdata(s_axi_wdata),
-      .s_axi_wstrb(s_axi_wstrb),
-      .s_axi_wlast(s_axi_wlast),
-      .s_axi_wvalid(s_axi_wvalid),
-      .s_axi_wready(s_axi_wready),
-      .s_axi_bid(s_axi_bid),
-      .s_axi_bresp(s_axi_bresp),
-      .s_axi_bvalid(s_axi_bvalid),
-      .s_axi_bready(s_axi_bready),
-      .s_axi_arid(s_axi_arid),
-      .s_axi_araddr(s_axi_araddr),
-      .s_axi_arlen(s_axi_arlen),
-      .s_axi_arsize(s_axi_arsize),
-      .s_axi_arburst(s_axi_arburst),
-      .s_axi_arlock(s_axi_arlock),
-      .s_axi_arcache(s_axi_arcache),
-      .s_axi_arprot(s_axi_arprot),
-      .s_axi_arvalid(s_axi_arvalid),
-      .s_axi_arready(s_axi_arready),
-      .s_axi_rid(s_axi_rid),
-      .s_axi_rdata(s_axi_rdata),
-      .s_axi_rresp(s_axi_rresp),
-      .s_axi_rlast(s_axi_rlast),
-      .s_axi_rvalid(s_axi_rvalid),
-      .s_axi_rready(s_axi_rready),
-      .core_ret_valid(core_ret_valid),
-      .core_ret_pc(core_ret_pc),
-      .core_ret_insn(core_ret_insn),
-      .core_ret_rd(core_ret_rd),
-      .core_ret_wen(core_ret_wen),
-      .core_ret_wdata(core_ret_wdata),
-      .core_drain_req(core_drain_req),
-      .core_drain_ack(core_drain_ack),
-      .core_flush_req(core_flush_req),
-      .core_flush_ack(core_flush_ack),
-      .core_st_valid(core_st_valid),
-      .core_st_ready(core_st_ready),
-      .core_st_write(core_st_write),
-      .core_st_addr(core_st_addr),
-      .core_st_wdata(core_st_wdata),
-      .core_st_rvalid(core_st_rvalid),
-      .core_st_rdata(core_st_rdata),
-      .irq_i(irq_i),
-      .core_irq_o(core_irq_o),
-      .m_axi_awid(m_axi_awid),
-      .m_axi_awaddr(m_axi_awaddr),
-      .m_axi_awlen(m_axi_awlen),
-      .m_axi_awsize(m_axi_awsize),
-      .m_axi_awburst(m_axi_awburst),
-      .m_axi_awlock(m_axi_awlock),
-      .m_axi_awcache(m_axi_awcache),
-      .m_axi_awprot(m_axi_awprot),
-      .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(m_axi_awready),
-      .m_axi_wdata(m_axi_wdata),
-      .m_axi_wstrb(m_axi_wstrb),
-      .m_axi_wlast(m_axi_wlast),
-      .m_axi_wvalid(m_axi_wvalid),
-      .m_axi_wready(m_axi_wready),
-      .m_axi_bid(m_axi_bid),
-      .m_axi_bresp(m_axi_bresp),
-      .m_axi_bvalid(m_axi_bvalid),
-      .m_axi_bready(m_axi_bready),
-      .m_axi_arid(m_axi_arid),
-      .m_axi_araddr(m_axi_araddr),
-      .m_axi_arlen(m_axi_arlen),
-      .m_axi_arsize(m_axi_arsize),
-      .m_axi_arburst(m_axi_arburst),
-      .m_axi_arlock(m_axi_arlock),
-      .m_axi_arcache(m_axi_arcache),
-      .m_axi_arprot(m_axi_arprot),
-      .m_axi_arvalid(m_axi_arvalid),
-      .m_axi_arready(m_axi_arready),
-      .m_axi_rid(m_axi_rid),
-      .m_axi_rdata(m_axi_rdata),
-      .m_axi_rresp(m_axi_rresp),
-      .m_axi_rlast(m_axi_rlast),
-      .m_axi_rvalid(m_axi_rvalid),
-      .m_axi_rready(m_axi_rready),
-      .s_apb_psel(s_apb_psel),
-      .s_apb_penable(s_apb_penable),
-      .s_apb_pwrite(s_apb_pwrite),
-      .s_apb_paddr(s_apb_paddr),
-      .s_apb_pwdata(s_apb_pwdata),
-      .s_apb_pstrb(s_apb_pstrb),
-      .s_apb_pprot(s_apb_pprot),
-      .s_apb_pready(s_apb_pready),
-      .s_apb_prdata(s_apb_prdata),
-      .s_apb_pslverr(s_apb_pslverr),
-      .fault_o(fault_o)
-  );
+  `include "tb_dut.svh"
 
   // Core models, whose two cores of a pair answer the state port with different latencies
   genvar c;
@@ -468,6 +365,7 @@ module tb_top;
   reg check_device_pops;
 
   // Test groups
+  localparam TEST_GROUPS = 9;
   reg tests_start;
   integer groups_done;
   integer tests_found;
@@ -532,77 +430,24 @@ module tb_top;
 
   // Start every test group at once. Each group runs the named test or returns at once, and each
   // runs in a process of its own so that the simulator compiles the groups as separate functions.
-  initial begin : base_tests
-    reg found;
-    wait (tests_start === 1'b1);
-    run_base_test(found);
-    if (found) tests_found = tests_found + 1;
-    groups_done = groups_done + 1;
+  `define TB_TEST_GROUP(name) \
+  initial begin : name``_tests \
+    reg found; \
+    wait (tests_start === 1'b1); \
+    run_``name``_test(found); \
+    if (found) tests_found = tests_found + 1; \
+    groups_done = groups_done + 1; \
   end
 
-  initial begin : epoch_tests
-    reg found;
-    wait (tests_start === 1'b1);
-    run_epoch_test(found);
-    if (found) tests_found = tests_found + 1;
-    groups_done = groups_done + 1;
-  end
-
-  initial begin : log_tests
-    reg found;
-    wait (tests_start === 1'b1);
-    run_log_test(found);
-    if (found) tests_found = tests_found + 1;
-    groups_done = groups_done + 1;
-  end
-
-  initial begin : review_tests
-    reg found;
-    wait (tests_start === 1'b1);
-    run_review_test(found);
-    if (found) tests_found = tests_found + 1;
-    groups_done = groups_done + 1;
-  end
-
-  initial begin : extra_tests
-    reg found;
-    wait (tests_start === 1'b1);
-    run_extra_test(found);
-    if (found) tests_found = tests_found + 1;
-    groups_done = groups_done + 1;
-  end
-
-  initial begin : cover_tests
-    reg found;
-    wait (tests_start === 1'b1);
-    run_cover_test(found);
-    if (found) tests_found = tests_found + 1;
-    groups_done = groups_done + 1;
-  end
-
-  initial begin : rules_tests
-    reg found;
-    wait (tests_start === 1'b1);
-    run_rules_test(found);
-    if (found) tests_found = tests_found + 1;
-    groups_done = groups_done + 1;
-  end
-
-  initial begin : device_tests
-    reg found;
-    wait (tests_start === 1'b1);
-    run_device_test(found);
-    if (found) tests_found = tests_found + 1;
-    groups_done = groups_done + 1;
-  end
-
-  initial begin : faultpath_tests
-    reg found;
-    wait (tests_start === 1'b1);
-    run_faultpath_test(found);
-    if (found) tests_found = tests_found + 1;
-    groups_done = groups_done + 1;
-  end
+  `TB_TEST_GROUP(base)
+  `TB_TEST_GROUP(epoch)
+  `TB_TEST_GROUP(log)
+  `TB_TEST_GROUP(review)
+  `TB_TEST_GROUP(extra)
+  `TB_TEST_GROUP(cover)
+  `TB_TEST_GROUP(rules)
+  `TB_TEST_GROUP(device)
+  `TB_TEST_GROUP(faultpath)
 
   // Hand a composite helper to the helper service and wait for it to finish
   task automatic helper_call(input [4:0] op, input integer arg0, input integer arg1,
@@ -870,7 +715,7 @@ module tb_top;
     $display("TEST %0s seed %0d", test_name, seed);
     start_test(test_name == "random_state");
     tests_start = 1'b1;
-    wait (groups_done == 9);
+    wait (groups_done == TEST_GROUPS);
     if (tests_found == 0) fail("unknown test name");
     final_checks(check_device_pops);
     test_end(1'b1, "");
