@@ -57,6 +57,11 @@ module cpo_ckpt #(
     localparam LEVEL_W = $clog2(BUF_DEPTH + 1);
     localparam [LEVEL_W-1:0] BUF_FULL = BUF_DEPTH;
 
+    // Cycles after the last accepted read by which every in-contract response has arrived
+    localparam RESPONSE_WAIT = 4;
+    localparam QUIET_W = 3;
+    localparam [QUIET_W-1:0] QUIET_DONE = RESPONSE_WAIT;
+
     // Trigger counters
     localparam RET_COUNT_W = $clog2(`CPO_RET_SLOTS + 1);
     localparam IDLE_W = `CPO_IDLE_LOG_MAX + 1;
@@ -109,6 +114,9 @@ module cpo_ckpt #(
     reg [1:0] issue_open_reg;
     reg [1:0] issue_open_next;
     reg [1:0] stuck_reg;
+    reg [QUIET_W-1:0] quiet_reg;
+    reg [QUIET_W-1:0] quiet_next;
+    reg forget_reg;
     reg [LEVEL_W-1:0] inflight_reg[0:1];
     reg [LEVEL_W-1:0] inflight_next[0:1];
     reg [IW-1:0] pair_index_reg;
@@ -156,11 +164,12 @@ module cpo_ckpt #(
     wire [2*DW-1:0] buf_out_data;
     reg [1:0] buf_pop;
 
-    // Credits keep each buffer from filling, so its ready and level go to the bound checker.
+    // Credits keep each buffer from filling, so its ready goes to the bound checker alone.
     /* verilator lint_off UNUSEDSIGNAL */
     wire [1:0] buf_in_ready;
-    wire [2*LEVEL_W-1:0] buf_level;
     /* verilator lint_on UNUSEDSIGNAL */
+    wire [2*LEVEL_W-1:0] buf_level;
+    wire [1:0] response_owed;
     reg [1:0] read_valid;
     wire [1:0] read_accept;
     wire pair_equal;
@@ -304,10 +313,13 @@ module cpo_ckpt #(
     end
 
     // Buffer each core's read responses until its partner's arrives
+    // A response is taken only while a read of this unit is still unanswered. A core that
+    // answers after its reads were forgotten on a fault must not fill the next compare.
     genvar side;
     generate
         for (side = 0; side < 2; side = side + 1) begin : g_buf
-            assign buf_in_valid[side] = ck_st_rvalid[side] &&
+            assign response_owed[side] = (inflight_reg[side] != buf_level[side*LEVEL_W+:LEVEL_W]);
+            assign buf_in_valid[side] = ck_st_rvalid[side] && response_owed[side] &&
                 ((state_reg == STATE_COMPARE) || (state_reg == STATE_SETTLE));
 
             cpo_fifo #(
@@ -338,6 +350,17 @@ module cpo_ckpt #(
     end
 
     assign read_accept = read_valid & ck_st_ready;
+
+    // Count cycles since the last accepted read
+    always @* begin
+        if (read_accept != 2'b00) begin
+            quiet_next = {QUIET_W{1'b0}};
+        end else if (quiet_reg != QUIET_DONE) begin
+            quiet_next = quiet_reg + 1'b1;
+        end else begin
+            quiet_next = quiet_reg;
+        end
+    end
 
     // Pair the responses, or drop them after a mismatch
     always @* begin
@@ -433,6 +456,13 @@ module cpo_ckpt #(
                 if ((inflight_reg[0] == {LEVEL_W{1'b0}}) &&
                     (inflight_reg[1] == {LEVEL_W{1'b0}}) && (stuck_reg == 2'b00)) begin
                     state_next = STATE_IDLE;
+                end else if (forget_reg && (stuck_reg == 2'b00) && (quiet_reg == QUIET_DONE) &&
+                             (buf_out_valid == 2'b00)) begin
+                    // Forget reads a hung core never answered, because after a fault no
+                    // timeout is left to end this wait and the next compare needs the unit idle.
+                    state_next = STATE_IDLE;
+                    inflight_next[0] = {LEVEL_W{1'b0}};
+                    inflight_next[1] = {LEVEL_W{1'b0}};
                 end
             end
 
@@ -475,6 +505,8 @@ module cpo_ckpt #(
             issue_index_reg[1] <= {IW{1'b0}};
             issue_open_reg <= 2'b00;
             stuck_reg <= 2'b00;
+            quiet_reg <= {QUIET_W{1'b0}};
+            forget_reg <= 1'b0;
             inflight_reg[0] <= {LEVEL_W{1'b0}};
             inflight_reg[1] <= {LEVEL_W{1'b0}};
             pair_index_reg <= {IW{1'b0}};
@@ -498,6 +530,9 @@ module cpo_ckpt #(
             issue_index_reg[1] <= issue_index_next[1];
             issue_open_reg <= issue_open_next;
             stuck_reg <= read_valid & ~ck_st_ready;
+            quiet_reg <= quiet_next;
+            forget_reg <= (forget_reg || ckpt_abort) &&
+                ((state_next == STATE_COMPARE) || (state_next == STATE_SETTLE));
             inflight_reg[0] <= inflight_next[0];
             inflight_reg[1] <= inflight_next[1];
             pair_index_reg <= pair_index_next;

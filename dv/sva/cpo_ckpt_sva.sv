@@ -39,6 +39,9 @@ module cpo_ckpt_sva (
     // A latched restore starts once the reads of an abandoned compare have drained
     localparam int RESTORE_WAIT = 64;
 
+    // A fault leaves at most 4 cycles of read latency and 8 buffered words to drop
+    localparam int FAULT_SETTLE = 16;
+
     default clocking cb @(posedge clk);
     endclocking
 
@@ -105,6 +108,11 @@ module cpo_ckpt_sva (
     // Check the start and end handshakes
     a_start_idle :
     assert property (ckpt_start |-> (state_reg == STATE_IDLE) && !compare_open && !restore_open);
+
+    a_fault_settles :
+    assert property (
+        ckpt_abort && (state_reg != STATE_IDLE) && (state_reg != STATE_RESTORE) |->
+        ##[1:FAULT_SETTLE] (state_reg == STATE_IDLE) || ((ck_st_valid & ~ck_st_ready) != 2'b00));
 
     a_restore_single :
     assert property (ckpt_restore |-> !compare_open && !restore_open);
