@@ -14,10 +14,11 @@ module cpo_align (
     output wire [`CPO_IMG_W-1:0] align_fail_word,
 
     // Settings
-    input wire [  `CPO_IMG_W-1:0] cfg_img_words,
+    input wire [`CPO_IMG_W-1:0] cfg_img_words,
     input wire [`CPO_RETRY_W-1:0] cfg_retry_limit,
-    input wire [ `CPO_BOOT_W-1:0] cfg_boot,
-    input wire [ `CPO_BOOT_W-1:0] cfg_pboot,
+    input wire [`CPO_BOOT_W-1:0] cfg_boot,
+    input wire [`CPO_BOOT_W-1:0] cfg_pboot,
+    input wire boot_take,
 
     // Checkpoint unit state requests
     input wire [1:0] ck_st_valid,
@@ -198,6 +199,12 @@ module cpo_align (
         buffer_pop = 2'b00;
         load_read = 2'b00;
 
+        // Keep the boot addresses from the start of the exit or clear
+        if (boot_take) begin
+            boot_next  = cfg_boot;
+            pboot_next = cfg_pboot;
+        end
+
         // Note the first differing word of this pass
         if (compare_valid_reg && (compare_pri_reg != compare_chk_reg) && !mismatch_seen_reg) begin
             mismatch_seen_next = 1'b1;
@@ -211,8 +218,6 @@ module cpo_align (
                     op_next = align_op;
                     last_index_next = cfg_img_words - 1'b1;
                     retry_left_next = cfg_retry_limit;
-                    boot_next = cfg_boot;
-                    pboot_next = cfg_pboot;
                     read_index_next = {IW{1'b0}};
                     read_open_next = 1'b1;
                     write_index_next = {IW{1'b0}};

@@ -201,6 +201,7 @@ module cpo_pair #(
     wire align_done;
     wire align_fail;
     wire [`CPO_IMG_W-1:0] align_fail_word;
+    wire boot_take;
     wire img_we;
     wire [`CPO_IMG_W-1:0] img_addr;
     wire [`CPO_ST_DATA_W-1:0] img_wdata;
@@ -386,6 +387,7 @@ module cpo_pair #(
         .align_done(align_done),
         .align_fail(align_fail),
         .align_fail_word(align_fail_word),
+        .boot_take(boot_take),
         .ckpt_req(ckpt_req),
         .ckpt_start(ckpt_start),
         .ckpt_done(ckpt_done),
@@ -588,6 +590,7 @@ module cpo_pair #(
         .cfg_retry_limit(cfg_retry_limit),
         .cfg_boot(cfg_boot),
         .cfg_pboot(cfg_pboot),
+        .boot_take(boot_take),
         .ck_st_valid(ck_st_valid),
         .ck_st_ready(ck_st_ready),
         .ck_st_write(ck_st_write),

@@ -43,6 +43,7 @@ module cpo_seq (
     input wire align_done,
     input wire align_fail,
     input wire [`CPO_IMG_W-1:0] align_fail_word,
+    output wire boot_take,
 
     // Checkpoints
     input wire ckpt_req,
@@ -144,6 +145,7 @@ module cpo_seq (
     reg rb_start_next;
     reg ckpt_abort_reg;
     reg ckpt_abort_next;
+    reg boot_take_reg;
     reg retry_check_reg;
     reg [DETAIL_W-1:0] rb_detail_reg;
     reg [DETAIL_W-1:0] rb_detail_next;
@@ -188,6 +190,7 @@ module cpo_seq (
     wire lock_idle;
     wire exit_waiting;
     wire exit_from_ckpt;
+    wire clear_start;
     wire steady;
     wire tmo_expired;
     wire align_own_done;
@@ -318,6 +321,9 @@ module cpo_seq (
     assign exit_waiting = request_pending && (request_mode == `CPO_MODE_SPLIT);
     assign exit_from_ckpt = (phase_reg == `CPO_PH_CK_COMPARE) && ckpt_done && !exit_active_reg &&
         exit_waiting && !fault_now && !rollback_now;
+
+    // Take the boot addresses as an exit or a clear starts
+    assign clear_start = (phase_reg == `CPO_PH_FAULT) && fault_clear && !fault_now;
 
     // Start, complete or queue a mode request
     always @* begin
@@ -673,6 +679,7 @@ module cpo_seq (
             ckpt_restore_reg <= 1'b0;
             rb_start_reg <= 1'b0;
             ckpt_abort_reg <= 1'b0;
+            boot_take_reg <= 1'b0;
             retry_check_reg <= 1'b0;
             rb_detail_reg <= {DETAIL_W{1'b0}};
             cfg_load_reg <= 1'b0;
@@ -713,6 +720,7 @@ module cpo_seq (
             ckpt_restore_reg <= ckpt_restore_next;
             rb_start_reg <= rb_start_next;
             ckpt_abort_reg <= ckpt_abort_next;
+            boot_take_reg <= start_exit || clear_start;
             retry_check_reg <= rb_start_reg;
             rb_detail_reg <= rb_detail_next;
             cfg_load_reg <= cfg_load_next;
@@ -745,6 +753,7 @@ module cpo_seq (
     assign ckpt_restore = ckpt_restore_reg;
     assign rb_start = rb_start_reg;
     assign ckpt_abort = ckpt_abort_reg;
+    assign boot_take = boot_take_reg;
     assign cfg_load = cfg_load_reg;
     assign st_mode = mode_reg;
     assign st_phase = phase_reg;

@@ -9,6 +9,9 @@ module cpo_align_sva (
     input logic [1:0] align_op,
     input logic align_done,
     input logic align_fail,
+    input logic [`CPO_BOOT_W-1:0] cfg_boot,
+    input logic [`CPO_BOOT_W-1:0] cfg_pboot,
+    input logic boot_take,
     input logic [1:0] ck_st_valid,
     input logic [1:0] ck_st_ready,
     input logic [1:0] ck_st_rvalid,
@@ -30,9 +33,35 @@ module cpo_align_sva (
     localparam logic [2:0] STATE_COPY = 3'd1;
     localparam logic [2:0] STATE_VERIFY = 3'd3;
 
+    localparam logic [2:0] STATE_CTRL = 3'd2;
+    localparam logic [2:0] STATE_BOOT = 3'd4;
+
     logic [1:0] outstanding_any;
+    logic [`CPO_BOOT_W-1:0] boot_taken;
+    logic [`CPO_BOOT_W-1:0] pboot_taken;
 
     assign outstanding_any = {outstanding_c != 4'd0, outstanding_p != 4'd0};
+
+    // Keep the boot addresses seen when the exit or clear started
+    always @(posedge clk) begin
+        if (boot_take) begin
+            boot_taken  <= cfg_boot;
+            pboot_taken <= cfg_pboot;
+        end
+    end
+
+    // Check the PC writes carry the addresses taken at the start
+    a_boot_checker :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (state == STATE_CTRL) && $past(state == STATE_BOOT) && core_st_valid[1] && core_st_write[1] |->
+        (core_st_addr[`CPO_ST_ADDR_W+:`CPO_ST_ADDR_W] == `CPO_ST_PC_WORD) &&
+        (core_st_wdata[`CPO_ST_DATA_W+:`CPO_ST_DATA_W] == boot_taken));
+
+    a_boot_primary :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (state == STATE_CTRL) && $past(state == STATE_BOOT) && core_st_valid[0] && core_st_write[0] |->
+        (core_st_addr[0+:`CPO_ST_ADDR_W] == `CPO_ST_PC_WORD) &&
+        (core_st_wdata[0+:`CPO_ST_DATA_W] == pboot_taken));
 
     // Check operation control
     a_start_when_idle :
@@ -115,6 +144,9 @@ bind cpo_align cpo_align_sva u_align_sva (
     .align_op(align_op),
     .align_done(align_done),
     .align_fail(align_fail),
+    .cfg_boot(cfg_boot),
+    .cfg_pboot(cfg_pboot),
+    .boot_take(boot_take),
     .ck_st_valid(ck_st_valid),
     .ck_st_ready(ck_st_ready),
     .ck_st_rvalid(ck_st_rvalid),

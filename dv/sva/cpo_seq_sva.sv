@@ -27,6 +27,8 @@ module cpo_seq_sva (
     input logic gate_discard,
     input logic align_start,
     input logic [1:0] align_op,
+    input logic boot_take,
+    input logic exit_active,
     input logic ckpt_start,
     input logic ckpt_restore,
     input logic rb_start,
@@ -248,6 +250,23 @@ module cpo_seq_sva (
     // Cover the corner cases
     c_entry :
     cover property (ev_entry);
+    // Check an exit after its commit neither compares nor rolls back
+    a_exit_no_rollback :
+    assert property (
+        ((st_phase == `CPO_PH_EX_FLUSH) || (st_phase == `CPO_PH_EX_WRITE) ||
+         (st_phase == `CPO_PH_EX_RELEASE)) |-> !cmp_enable && !rb_start);
+
+    // Check the boot addresses are taken as an exit or a clear starts
+    a_boot_take_exit :
+    assert property ($rose(exit_active) |-> boot_take);
+
+    a_boot_take_clear :
+    assert property ((st_phase == `CPO_PH_FC_DRAIN) && $past(st_phase == `CPO_PH_FAULT) |-> boot_take);
+
+    a_boot_take_cause :
+    assert property (boot_take |-> $rose(exit_active) || (st_phase == `CPO_PH_FC_DRAIN) ||
+        (st_phase == `CPO_PH_FAULT));
+
     c_exit :
     cover property (ev_exit);
     c_request_during_rollback :
@@ -296,6 +315,8 @@ bind cpo_seq cpo_seq_sva u_seq_sva (
     .gate_discard(gate_discard),
     .align_start(align_start),
     .align_op(align_op),
+    .boot_take(boot_take),
+    .exit_active(exit_active_reg),
     .ckpt_start(ckpt_start),
     .ckpt_restore(ckpt_restore),
     .rb_start(rb_start),
