@@ -691,6 +691,15 @@ was in lock mode the open epoch is discarded. Both cores are held with
 is written (see `Faults`_). A queued mode request is dropped. The gate keeps
 draining committed lines.
 
+A fault during a checkpoint compare stops its state reads. A read already
+taken by a core is waited for until 4 cycles (the largest read latency) have
+passed since the last such read was taken. A read still unanswered then is
+forgotten, so a core that stopped answering holds up neither the fault clear
+nor the next checkpoint. A read response that arrives while no read of the
+checkpoint is outstanding is dropped. Note that a core which answers later than
+its read latency breaks the state-port rules, and its response can then be taken
+as the answer to a later read.
+
 A fault is raised in the cycle in which the pair's sequencer detects it, called
 cycle r here. The pair is in ``CPO_PH_FAULT`` from cycle r + 1, and the record
 and ``fault_o`` show the fault from cycle r + 2. A drained write whose B with
@@ -1280,7 +1289,12 @@ Reads of FAULT_CLEAR return 0 without an error. Shadowed
 settings keep two copies. A write updates the written copy, which reads back,
 and the entry start copies every written value to the active copy that the
 pair uses. At reset both copies hold the reset value. BOOT and PBOOT are taken
-when an exit or fault clear starts. Counters are 32 bits and wrap.
+when an exit or fault clear starts, so a write to them while one runs applies
+from the next one. An exit starts in the cycle in which its SPLIT request is
+taken in lock mode, or, for a queued request, in the cycle in which it leaves
+the queue. A fault clear starts with the FAULT_CLEAR write that is taken. A
+write whose access phase is in the cycle in which the exit starts is used by
+that exit. Counters are 32 bits and wrap.
 
 Common block
 ~~~~~~~~~~~~
