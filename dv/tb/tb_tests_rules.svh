@@ -344,6 +344,7 @@ task automatic test_restore_fault_clear;
         tb_error("fault_o did not rise 4 cycles after the error response");
       if (kind == 1) begin
         repeat (30) @(posedge clk);
+        @(negedge clk);
         core_slot[1].core.st_stall = 1'b0;
       end
       wait_mode(0, `CPO_MODE_SPLIT, 100000);
