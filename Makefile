@@ -18,6 +18,7 @@ SLANG ?= slang
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 include dv/coverage/coverage.mk
 include formal/formal.mk
 

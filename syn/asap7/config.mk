@@ -3,10 +3,14 @@
 CPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 CPO_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram_256x64 fakeram7_128x64
 
-# Name the design and its sources
+# Pick the module of a reduced run by its nickname
+include $(CPO_ROOT)/syn/asap7/units.mk
+export DESIGN_NICKNAME ?= cpo_top
+export DESIGN_NAME = $(or $(PNR_TOP_$(DESIGN_NICKNAME)),$(DESIGN_NICKNAME))
+export VERILOG_TOP_PARAMS = $(subst =, ,$(PNR_PARAMS_$(DESIGN_NICKNAME)))
+
+# Name the sources
 export PLATFORM = asap7
-export DESIGN_NAME ?= cpo_top
-export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export VERILOG_FILES = $(addprefix $(CPO_ROOT)/,$(filter-out +%,$(shell cat $(CPO_ROOT)/rtl/cpo_top.f)))
 export VERILOG_INCLUDE_DIRS = $(CPO_ROOT)/rtl
 export VERILOG_DEFINES = -D CPO_ASAP7
@@ -25,5 +29,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Size the core
-export CORE_UTILIZATION ?= 40
+export CORE_UTILIZATION ?= $(or $(PNR_UTILIZATION_$(DESIGN_NICKNAME)),40)
 export PLACE_DENSITY ?= 0.60
+
+# Keep rst_n untimed until placement has buffered it. The clock tree step then takes the
+# exception back, so every later step times the reset as a data input.
+export CPO_PRE_LAYOUT = 1
+export PRE_CTS_TCL = $(CPO_ROOT)/syn/asap7/time_reset.tcl
+
+# Write the figures of each corner after the final timing
+export POST_FINAL_REPORT_TCL = $(CPO_ROOT)/syn/asap7/figures.tcl
