@@ -14,3 +14,6 @@ PNR_PARAMS_cpo_gate_128 = LINES=128
 
 # Spread the units whose pins need more edge than their cells give at 40 percent
 PNR_UTILIZATION_cpo_cmp = 20
+
+# Give the synchronizer room for the power straps, which need a core of about 15 um
+PNR_UTILIZATION_cpo_sync = 1
