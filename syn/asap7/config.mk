@@ -32,6 +32,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= $(or $(PNR_UTILIZATION_$(DESIGN_NICKNAME)),40)
 export PLACE_DENSITY ?= 0.60
 
+# Repair hold 20 ps past zero. The routed parasitics come out a little worse than the global
+# route's estimate, which left a 0.1 ps hold miss into the image macro at the fast corner.
+export HOLD_SLACK_MARGIN = 20
+
 # Keep rst_n untimed until placement has buffered it. The clock tree step then takes the
 # exception back, so every later step times the reset as a data input.
 export CPO_PRE_LAYOUT = 1
