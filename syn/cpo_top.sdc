@@ -14,18 +14,29 @@ set input_delay_min 35
 set output_delay_min -20
 
 # Create the core clock
-create_clock -name clk -period $clock_period [get_ports clk]
+if {[llength [get_clocks -quiet clk]] == 0} {
+    create_clock -name clk -period $clock_period [get_ports clk]
+}
 
-# Tell pre-layout timing from layout, which leaves CPO_PRE_LAYOUT unset
+# Tell timing before placement from timing after it
 set pre_layout [expr {[info exists ::env(CPO_PRE_LAYOUT)] && $::env(CPO_PRE_LAYOUT) eq "1"}]
+
+# A unit laid out alone faces neighbors at the leaves of the same clock tree. Once layout has
+# built the tree, it names one register clock pin in cpo_io_reference, and the port delays
+# count from the clock's arrival there. Counted from the clock port instead, every input would
+# need the whole insertion delay in hold buffers, and every output would lose it from setup.
+set reference {}
+if {[info exists ::cpo_io_reference]} {
+    set reference [list -reference_pin $::cpo_io_reference]
+}
 
 # Delay every port but the clock
 set clock_index [lsearch [all_inputs] [get_ports clk]]
 set data_inputs [lreplace [all_inputs] $clock_index $clock_index]
-set_input_delay -max $input_delay_max -clock clk $data_inputs
-set_input_delay -min $input_delay_min -clock clk $data_inputs
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+set_input_delay -max $input_delay_max -clock clk {*}$reference $data_inputs
+set_input_delay -min $input_delay_min -clock clk {*}$reference $data_inputs
+set_output_delay -max $output_delay_max -clock clk {*}$reference [all_outputs]
+set_output_delay -min $output_delay_min -clock clk {*}$reference [all_outputs]
 
 # The interrupt levels come from other clock domains and reach only the two-flop synchronizer,
 # so no path from them is timed. Blocks without these ports skip the exception.
