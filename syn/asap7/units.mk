@@ -2,14 +2,12 @@
 
 # Order the runs small to large
 PNR_RUNS ?= cpo_sync cpo_seq cpo_cmp cpo_axi_mux cpo_ckpt cpo_regs cpo_align cpo_log \
-    cpo_gate_dev cpo_gate_intake cpo_gate_read cpo_gate_drain cpo_gate_fwd cpo_rep cpo_gate_128
+    cpo_gate_dev cpo_gate_intake cpo_gate_read cpo_gate_drain cpo_gate_fwd cpo_rep cpo_gate
 
 # Name the module and parameters of each run that is not a unit at full size.
-# The gate is past 40,000 cells at 256 lines. Its line buffers do not scale with the line
-# count, so its own units are laid out at full size, and the whole gate at 128 lines, the
-# fewest that keep the line attributes in a macro.
-PNR_TOP_cpo_gate_128 = cpo_gate
-PNR_PARAMS_cpo_gate_128 = LINES=128
+# The gate is past 40,000 cells at any line count, because its line buffers do not scale with
+# the lines, and at 128 lines it is larger than at 256. Its own units are laid out at full
+# size, and the whole gate runs at full size as well.
 
 # Build the synchronizer as the top builds it, four interrupt levels for each of the four cores
 PNR_PARAMS_cpo_sync = WIDTH=16
