@@ -20,7 +20,7 @@ export SDC_FILE = $(CPO_ROOT)/syn/cpo_top.sdc
 export ADDITIONAL_LEFS = $(foreach macro,$(CPO_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(CPO_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = $(or $(PNR_MACRO_HALO_$(DESIGN_NICKNAME)),2 2)
 
 # Build at the slow corner and check hold at the fast one
 export CORNER = WC

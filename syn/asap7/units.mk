@@ -14,6 +14,14 @@ PNR_PARAMS_cpo_sync = WIDTH=16
 
 # Spread the units whose pins need more edge than their cells give at 40 percent
 PNR_UTILIZATION_cpo_cmp = 20
+PNR_UTILIZATION_cpo_gate_intake = 20
+
+# The read unit takes the tag of every line as a port, over 10,000 pins in all
+PNR_UTILIZATION_cpo_gate_read = 3
 
 # Give the synchronizer room for the power straps, which need a core of about 15 um
 PNR_UTILIZATION_cpo_sync = 1
+
+# Keep wide channels between the gate's 20 macros. With 2 um the detailed router still had
+# about 1,300 spacing faults at the pins of facing macro edges after nine iterations.
+PNR_MACRO_HALO_cpo_gate = 6 6
