@@ -1,0 +1,238 @@
+Layout
+======
+
+The block is placed and routed for ASAP7 with the stock OpenROAD-flow-scripts at 450 MHz,
+one unit at a time. The full design holds about 317,000 cells, far more than the 40,000 that
+one run of the flow handles in reasonable time, so every unit of ``cpo_pair`` and ``cpo_top``
+is laid out on its own. Each run is synthesized first, then floorplanned, placed, given a
+clock tree, routed and timed with extracted parasitics at the slow (``WC``) and the fast
+(``BC``) corner. The gate buffers, the state image and the skew delay lines stay in the ASAP7
+memory macros in every run. The router and its version are listed in ``tools/README.rst``.
+
+Running layout
+--------------
+
+You need OpenROAD-flow-scripts with ``FLOW_HOME`` set to its ``flow`` folder, KLayout for the
+GDS merge, and the synthesis tool and router of ``tools/README.rst``. Then run::
+
+    make pnr
+
+This lays out every run of ``PNR_RUNS`` in turn and prints the summary of all of them. A run
+that fails does not stop the others, but the target fails. You can lay out one run with
+``make pnr-RUN`` (for example ``make pnr-cpo_seq``), which prints the summary of that run, and
+print the summary of runs already done with ``make pnr-report``.
+
+================  ===============  ========================================================
+Variable          Default          Meaning
+================  ===============  ========================================================
+``PNR_RUNS``      every run        Runs that ``make pnr`` lays out and sums up
+``PNR_CORES``     4                Threads given to each step of the flow
+``PNR_DIR``       ``build/pnr``    Folder of the runs, one subfolder each
+``PNR_TARGET``    ``finish``       Last target of the flow
+================  ===============  ========================================================
+
+A run fails in these cases:
+
+* Synthesis stops, relaxes the clock or drops a constraint.
+* A step of the flow stops with an error.
+* A net is left unrouted, or the router's final DRC report lists a violation.
+* The setup or hold slack is negative at either corner.
+* A report is missing, lacks a figure or has a line that the summary can't read. The summary
+  then exits with code 2.
+
+Every run writes into ``build/pnr/RUN``, where the flow's own folders are named after the run.
+
+============================================  =================================================
+File                                          Contents
+============================================  =================================================
+``synth/``                                    Netlist and tables of the run's synthesis
+``flow.log``                                  Log of every step of the flow
+``wall_seconds``                              Wall time of the flow, synthesis excluded
+``results/asap7/RUN/base/6_final.v``          Routed netlist, without fillers and taps
+``results/asap7/RUN/base/6_final.sdc``        Constraints as the final timing read them
+``results/asap7/RUN/base/6_final.def``        Routed layout
+``results/asap7/RUN/base/6_final.gds``        Merged GDS
+``results/asap7/RUN/base/6_final.spef``       Extracted parasitics
+``reports/asap7/RUN/base/6_figures.rpt``      Counts and slack per corner, read by the summary
+``reports/asap7/RUN/base/5_route_drc.rpt``    The router's final DRC report
+``reports/asap7/RUN/base/6_finish.rpt``       The flow's final timing report
+============================================  =================================================
+
+How a run is built
+------------------
+
+A run is synthesized by the same script as ``make synth``, with the module and parameters
+that ``syn/asap7/units.mk`` gives it. Its netlist and ``syn/cpo_top.sdc`` are then put where
+the flow keeps the results of its own synthesis, and the flow starts at its floorplan. The
+flow reads ``syn/asap7/config.mk``, the one configuration of every run, which picks the
+module by the run's name.
+
+===========================  ===================  ============================================
+Setting                      Value                Reason
+===========================  ===================  ============================================
+``CORNER``                   ``WC``               Placement and repair work at the slow corner
+``CORNERS``                  ``WC BC``            Setup and hold are timed at both corners
+``CORE_UTILIZATION``         40                   Every run but the three below
+\                            20                   ``cpo_cmp`` and ``cpo_gate_intake``, whose
+                                                  pins need more edge than 40 gives
+\                            3                    ``cpo_gate_read``, which takes the tag of
+                                                  every line, over 10,000 pins
+\                            1                    ``cpo_sync``, because the power straps need
+                                                  a core of about 15 um
+``PLACE_DENSITY``            0.60
+``MACRO_PLACE_HALO``         2 2                  Every run but the whole gate
+\                            6 6                  ``cpo_gate``, for the channels between
+                                                  facing macro pins
+``HOLD_SLACK_MARGIN``        20 ps                Routed parasitics come out a little worse
+                                                  than the estimate that hold repair uses
+``ADDITIONAL_LEFS`` and      five macros          The RAM wrappers' ``fakeram`` and
+``ADDITIONAL_LIBS``                               ``fakeregfile`` macros
+``GDS_ALLOW_EMPTY``          ``fake.*``           The macros have no GDS of their own
+``CPO_PRE_LAYOUT``           1                    Leaves ``rst_n`` untimed before placement
+``PRE_CTS_TCL``              ``time_reset.tcl``   Port timing once the clock tree exists
+``POST_FINAL_REPORT_TCL``    ``figures.tcl``      Writes the figures that the summary reads
+===========================  ===================  ============================================
+
+The per-run values are set in ``syn/asap7/units.mk`` (``PNR_UTILIZATION_RUN`` and
+``PNR_MACRO_HALO_RUN``). Because a unit laid out alone has every port on its edge, its
+utilization is set by its pins, not by its cells, and says little about the full design.
+
+The port delays are those of the Constraints section of the synthesis guide. Every port but
+the clock has a maximum and a minimum delay of its own, inputs and outputs apart. Two things
+change once the clock tree exists, and ``syn/asap7/time_reset.tcl`` makes both at the start of
+the clock tree step.
+
+Before placement the reset is one unbuffered net to every flop, so the constraints leave
+``rst_n`` untimed while ``CPO_PRE_LAYOUT`` is 1, which the configuration sets for the flow.
+Placement buffers the net, and the clock tree step takes the exception back. The repair after
+the clock tree, the repair after global routing and the final timing all time ``rst_n`` as a
+data input with the port delays, and the constraints written from the clock tree step on
+(``4_cts.sdc`` and later) hold no exception on it. The false path from the interrupt inputs
+stays, for the reason given in the constraints.
+
+A unit laid out alone faces neighbors that sit at the leaves of the same clock tree in the
+full design. The port delays therefore count from the clock's arrival at one register clock
+pin of the unit (``-reference_pin``), which the step picks and prints in ``flow.log``. Counted
+from the clock port, every input would need the whole insertion delay of the tree in hold
+buffers, and every output would lose it from its setup budget. Counted from the clock port, the
+replicator grew from about 43,000 cells to 71,400, mostly in hold buffers on its inputs, and
+still missed hold by 188 ps at ``WC``.
+
+Runs and sizes
+--------------
+
+Every unit runs at full size where it stays near or under 40,000 cells. The replicator
+(``cpo_rep``) has about 43,000 after synthesis and runs at full size. The gate (``cpo_gate``)
+has about 87,000 at 256 lines, and fewer lines do not make it smaller, because the line
+buffers of its drain and forwarding jobs do not depend on the line count. At 128 lines it has
+92,000 cells after synthesis, and at 64 it has 76,000, but its line attributes (``u_attr``)
+then fall into flops and the synthesized netlist misses the clock by 172 ps through them. The
+gate is therefore laid out by its own units (``cpo_gate_dev``, ``cpo_gate_intake``,
+``cpo_gate_read``, ``cpo_gate_drain`` and ``cpo_gate_fwd``), each at full size, and the whole
+gate is laid out at full size as well.
+
+The pair (``cpo_pair``) and the top (``cpo_top``) are not laid out whole. The modules that
+every unit shares (the AXI register slice, the FIFO and the RAM wrappers) are laid out only as
+parts of the units that contain them.
+
+Reading the summary
+-------------------
+
+Cells are every placed instance but fillers, taps and macros, so they include the port
+buffers, the clock tree and the hold buffers that layout adds. Area is the footprint of those
+cells and the macros in square micrometers. A routed net is a signal or clock net with two or
+more pins that has wires, out of every such net. DRC counts the violations in the router's
+final report. Slack comes from the final timing with parasitics extracted from the routed
+layout, at each corner apart, and the total is the sum of the negative slacks. The wall time
+covers the flow alone.
+
+Results
+-------
+
+Measured with ``make pnr-RUN`` for each run and summed up with ``make pnr-report``, on a
+shared machine with two threads a run and two runs at a time. All runs take the clock at
+2,222 ps. Synthesized cells are those of the run's own synthesis, before layout.
+
+===================  ===========  ======  ======  ========  ======  ===  ======
+Run                  Synthesized  Cells   Macros  Area um2  Nets    DRC  Wall s
+===================  ===========  ======  ======  ========  ======  ===  ======
+``cpo_sync``         65           101     0       14.9      119     0    131
+``cpo_seq``          550          675     0       79.1      743     0    125
+``cpo_cmp``          752          1,478   0       159.7     2,183   0    131
+``cpo_axi_mux``      3,201        4,467   0       572.2     5,192   0    194
+``cpo_ckpt``         5,172        5,761   4       3,613.1   6,286   0    187
+``cpo_regs``         5,454        6,265   0       827.1     6,454   0    175
+``cpo_align``        5,715        6,637   0       908.7     7,068   0    167
+``cpo_log``          11,173       12,227  0       1,660.3   12,678  0    213
+``cpo_gate_dev``     275          437     0       51.0      523     0    154
+``cpo_gate_intake``  2,432        3,046   0       318.4     3,286   0    137
+``cpo_gate_read``    14,022       26,464  0       2,862.1   35,833  0    233
+``cpo_gate_drain``   10,566       11,839  0       1,700.8   12,491  0    220
+``cpo_gate_fwd``     22,492       24,999  0       3,273.2   26,952  0    232
+``cpo_rep``          42,328       49,068  8       7,217.2   52,323  0    321
+===================  ===========  ======  ======  ========  ======  ===  ======
+
+Nets counts the routed nets, and every net of these runs is routed.
+
+===================  ======  ===========  ===========  ==========  ==========
+Run                  Corner  Setup worst  Setup total  Hold worst  Hold total
+===================  ======  ===========  ===========  ==========  ==========
+``cpo_sync``         WC      1,549.8      0.0          54.2        0.0
+\                    BC      1,666.3      0.0          23.7        0.0
+``cpo_seq``          WC      1,039.1      0.0          39.9        0.0
+\                    BC      1,415.5      0.0          24.4        0.0
+``cpo_cmp``          WC      1,093.0      0.0          37.8        0.0
+\                    BC      1,442.4      0.0          25.3        0.0
+``cpo_axi_mux``      WC      926.9        0.0          40.0        0.0
+\                    BC      1,134.8      0.0          29.5        0.0
+``cpo_ckpt``         WC      1,141.8      0.0          31.9        0.0
+\                    BC      1,260.5      0.0          24.2        0.0
+``cpo_regs``         WC      454.5        0.0          39.4        0.0
+\                    BC      1,123.4      0.0          21.7        0.0
+``cpo_align``        WC      1,224.1      0.0          44.5        0.0
+\                    BC      1,280.8      0.0          28.8        0.0
+``cpo_log``          WC      1,056.8      0.0          34.9        0.0
+\                    BC      1,235.6      0.0          23.3        0.0
+``cpo_gate_dev``     WC      1,124.1      0.0          46.5        0.0
+\                    BC      1,232.4      0.0          33.5        0.0
+``cpo_gate_intake``  WC      575.3        0.0          53.7        0.0
+\                    BC      966.3        0.0          30.5        0.0
+``cpo_gate_read``    WC      381.8        0.0          49.3        0.0
+\                    BC      860.0        0.0          29.2        0.0
+``cpo_gate_drain``   WC      1,026.3      0.0          38.5        0.0
+\                    BC      1,190.0      0.0          29.2        0.0
+``cpo_gate_fwd``     WC      595.4        0.0          34.2        0.0
+\                    BC      975.7        0.0          27.5        0.0
+``cpo_rep``          WC      678.6        0.0          33.7        0.0
+\                    BC      1,069.2      0.0          20.7        0.0
+===================  ======  ===========  ===========  ==========  ==========
+
+Slack is in picoseconds. These 14 runs pass, so every unit of the pair and the top but the
+gate itself passes layout at full size, and so do the gate's own units. No RTL change was
+needed. The worst setup slack is that of the gate's read unit (381.8 ps at ``WC``).
+
+The whole gate (``cpo_gate``, 85,722 cells and 20 macros after synthesis) does not pass yet.
+It places, gets its clock tree and global routes with no overflow worth naming, and after
+global routing its estimated worst setup slack is 343.3 ps and its worst hold slack 20.6 ps.
+The detailed router, however, leaves between about 900 and 2,100 violations from its fifth
+iteration on. Nearly all are spacing faults on ``M4`` at the pins of the mirrored
+``fakeregfile_128x64`` macros, at the edge that faces the next macro. With a halo of 2 um the
+count stood at about 1,300 after nine iterations. A halo of 6 um made the channels wider but
+did not clear the faults, so the cause is pin access at those edges rather than crowding. The
+run had not finished its detailed routing when these figures were taken, so it has no final
+timing.
+
+Known limits
+------------
+
+* The whole gate has router DRC violations, as described above. Its own units pass alone,
+  but the logic of ``cpo_gate.v`` itself (the line tags, allocation and epoch control) is laid
+  out only in the whole-gate run.
+* The pair and the top are not laid out whole, so the wires between units are not timed.
+  Each unit alone sees port delays of a fifth of the cycle on both sides, counted from its own
+  clock tree.
+* A unit that is laid out alone has every port on its edge. The read unit of the gate, with
+  over 10,000 pins, needs a utilization of 3 percent, so its wire lengths do not stand for the
+  full design.
+* The routed netlists have not yet been checked for equivalence with the RTL, and no
+  gate-level simulation of them has been run.
