@@ -41,5 +41,8 @@ export HOLD_SLACK_MARGIN = 20
 export CPO_PRE_LAYOUT = 1
 export PRE_CTS_TCL = $(CPO_ROOT)/syn/asap7/time_reset.tcl
 
+# Turn back mirrored macros where the run asks for it
+export POST_MACRO_PLACE_TCL = $(PNR_MACRO_ORIENT_TCL_$(DESIGN_NICKNAME))
+
 # Write the figures of each corner after the final timing
 export POST_FINAL_REPORT_TCL = $(CPO_ROOT)/syn/asap7/figures.tcl

@@ -25,3 +25,4 @@ PNR_UTILIZATION_cpo_sync = 1
 # Keep wide channels between the gate's 20 macros. With 2 um the detailed router still had
 # about 1,300 spacing faults at the pins of facing macro edges after nine iterations.
 PNR_MACRO_HALO_cpo_gate = 6 6
+PNR_MACRO_ORIENT_TCL_cpo_gate = $(CPO_ROOT)/syn/asap7/macro_orient.tcl
