@@ -2,12 +2,12 @@ Layout
 ======
 
 The block is placed and routed for ASAP7 with the stock OpenROAD-flow-scripts at 450 MHz,
-one unit at a time. The full design holds about 317,000 cells, far more than the 40,000 that
-one run of the flow handles in reasonable time, so every unit of ``cpo_pair`` and ``cpo_top``
-is laid out on its own. Each run is synthesized first, then floorplanned, placed, given a
+one unit at a time. The full design holds about 317,000 cells, far past the 40,000 above
+which a block is laid out in parts, so every unit of ``cpo_pair`` and ``cpo_top`` is laid out
+on its own. Each run is synthesized first, then floorplanned, placed, given a
 clock tree, routed and timed with extracted parasitics at the slow (``WC``) and the fast
 (``BC``) corner. The gate buffers, the state image and the skew delay lines stay in the ASAP7
-memory macros in every run. The router and its version are listed in ``tools/README.rst``.
+memory macros in every run that holds them. The router and its version are listed in ``tools/README.rst``.
 
 Running layout
 --------------
@@ -67,34 +67,36 @@ the flow keeps the results of its own synthesis, and the flow starts at its floo
 flow reads ``syn/asap7/config.mk``, the one configuration of every run, which picks the
 module by the run's name.
 
-===========================  ===================  ============================================
-Setting                      Value                Reason
-===========================  ===================  ============================================
-``CORNER``                   ``WC``               Placement and repair work at the slow corner
-``CORNERS``                  ``WC BC``            Setup and hold are timed at both corners
-``CORE_UTILIZATION``         40                   Every run but the three below
-\                            20                   ``cpo_cmp`` and ``cpo_gate_intake``, whose
-                                                  pins need more edge than 40 gives
-\                            3                    ``cpo_gate_read``, which takes the tag of
-                                                  every line, over 10,000 pins
-\                            1                    ``cpo_sync``, because the power straps need
-                                                  a core of about 15 um
+===========================  ======================  ============================================
+Setting                      Value                   Reason
+===========================  ======================  ============================================
+``CORNER``                   ``WC``                  Placement and repair work at the slow corner
+``CORNERS``                  ``WC BC``               Setup and hold are timed at both corners
+``CORE_UTILIZATION``         40                      Every run but the three below
+\                            20                      ``cpo_cmp`` and ``cpo_gate_intake``, whose
+                                                     pins need more edge than 40 gives
+\                            3                       ``cpo_gate_read``, which takes the tag of
+                                                     every line, over 10,000 pins
+\                            1                       ``cpo_sync``, because the power straps need
+                                                     a core of about 15 um
 ``PLACE_DENSITY``            0.60
-``MACRO_PLACE_HALO``         2 2                  Every run but the whole gate
-\                            6 6                  ``cpo_gate``, for the channels between
-                                                  facing macro pins
-``HOLD_SLACK_MARGIN``        20 ps                Routed parasitics come out a little worse
-                                                  than the estimate that hold repair uses
-``ADDITIONAL_LEFS`` and      five macros          The RAM wrappers' ``fakeram`` and
-``ADDITIONAL_LIBS``                               ``fakeregfile`` macros
-``GDS_ALLOW_EMPTY``          ``fake.*``           The macros have no GDS of their own
-``CPO_PRE_LAYOUT``           1                    Leaves ``rst_n`` untimed before placement
-``PRE_CTS_TCL``              ``time_reset.tcl``   Port timing once the clock tree exists
-``POST_FINAL_REPORT_TCL``    ``figures.tcl``      Writes the figures that the summary reads
-===========================  ===================  ============================================
+``MACRO_PLACE_HALO``         2 2                     Every run but the whole gate
+\                            6 6                     ``cpo_gate``, for the channels between
+                                                     facing macro pins
+``HOLD_SLACK_MARGIN``        20 ps                   Routed parasitics come out a little worse
+                                                     than the estimate that hold repair uses
+``ADDITIONAL_LEFS``          five macros             LEF views of the RAM wrappers' macros
+``ADDITIONAL_LIBS``          five macros             Liberty views of the same macros
+``GDS_ALLOW_EMPTY``          ``fake.*``              The macros have no GDS of their own
+``CPO_PRE_LAYOUT``           1                       Leaves ``rst_n`` untimed before placement
+``PRE_CTS_TCL``              ``time_reset.tcl``      Port timing once the clock tree exists
+``POST_MACRO_PLACE_TCL``     ``macro_orient.tcl``    ``cpo_gate`` only, turns back mirrored
+                                                     macros
+``POST_FINAL_REPORT_TCL``    ``figures.tcl``         Writes the figures that the summary reads
+===========================  ======================  ============================================
 
-The per-run values are set in ``syn/asap7/units.mk`` (``PNR_UTILIZATION_RUN`` and
-``PNR_MACRO_HALO_RUN``). Because a unit laid out alone has every port on its edge, its
+The per-run values are set in ``syn/asap7/units.mk`` (``PNR_UTILIZATION_RUN``,
+``PNR_MACRO_HALO_RUN`` and ``PNR_MACRO_ORIENT_TCL_RUN``). Because a unit laid out alone has every port on its edge, its
 utilization is set by its pins, not by its cells, and says little about the full design.
 
 The port delays are those of the Constraints section of the synthesis guide. Every port but
@@ -114,7 +116,7 @@ A unit laid out alone faces neighbors that sit at the leaves of the same clock t
 full design. The port delays therefore count from the clock's arrival at one register clock
 pin of the unit (``-reference_pin``), which the step picks and prints in ``flow.log``. Counted
 from the clock port, every input would need the whole insertion delay of the tree in hold
-buffers, and every output would lose it from its setup budget. Counted from the clock port, the
+buffers, and every output would lose it from its setup budget. In a run that counted them that way, the
 replicator grew from about 43,000 cells to 71,400, mostly in hold buffers on its inputs, and
 still missed hold by 188 ps at ``WC``.
 
@@ -131,9 +133,9 @@ gate is therefore laid out by its own units (``cpo_gate_dev``, ``cpo_gate_intake
 ``cpo_gate_read``, ``cpo_gate_drain`` and ``cpo_gate_fwd``), each at full size, and the whole
 gate is laid out at full size as well.
 
-The pair (``cpo_pair``) and the top (``cpo_top``) are not laid out whole. The modules that
-every unit shares (the AXI register slice, the FIFO and the RAM wrappers) are laid out only as
-parts of the units that contain them.
+The pair (``cpo_pair``) and the top (``cpo_top``) are not laid out whole. The shared modules
+(the AXI register slice, the FIFO and the RAM wrappers) are laid out only as parts of the
+units that contain them.
 
 Reading the summary
 -------------------
@@ -212,15 +214,31 @@ gate itself passes layout at full size, and so do the gate's own units. No RTL c
 needed. The worst setup slack is that of the gate's read unit (381.8 ps at ``WC``).
 
 The whole gate (``cpo_gate``, 85,722 cells and 20 macros after synthesis) does not pass yet.
-It places, gets its clock tree and global routes with no overflow worth naming, and after
-global routing its estimated worst setup slack is 343.3 ps and its worst hold slack 20.6 ps.
-The detailed router, however, leaves between about 900 and 2,100 violations from its fifth
-iteration on. Nearly all are spacing faults on ``M4`` at the pins of the mirrored
-``fakeregfile_128x64`` macros, at the edge that faces the next macro. With a halo of 2 um the
-count stood at about 1,300 after nine iterations. A halo of 6 um made the channels wider but
-did not clear the faults, so the cause is pin access at those edges rather than crowding. The
-run had not finished its detailed routing when these figures were taken, so it has no final
-timing.
+It places, gets its clock tree and is globally routed with almost no overflow. After global
+routing its estimated worst setup slack is 374.5 ps and its worst hold slack 20.1 ps. The
+detailed router, however, leaves hundreds of violations at the pins of the
+``fakeregfile_128x64`` macros, and the run had not finished detailed routing when these
+figures were taken, so it has no final timing.
+
+The router reports its violation count after each of its passes. None of the three gate runs
+came near zero, and each was stopped by hand.
+
+=====================================  ======  ======  ======  ===============================
+Gate run                               Passes  Lowest  Last    Kind of violation
+=====================================  ======  ======  ======  ===============================
+Halo of 2 um                           10      1,304   1,304   Spacing on ``M4`` at the pins
+                                                               of mirrored macros
+Halo of 6 um                           13      888     2,089   The same
+Halo of 6 um, mirrored macros turned   8       786     1,970   Same-net spacing on ``M4`` at
+                                                               the pins of the two macro
+                                                               columns nearest the core edge
+=====================================  ======  ======  ======  ===============================
+
+The placer mirrors some macros about their vertical axis (``MY`` and ``R180``), and the router
+could not reach their pins on the mirrored side. Turning those macros back in the same
+footprint (``syn/asap7/macro_orient.tcl``) cleared nearly all of those faults. The faults that
+are left lie at the pins of the two macro columns nearest the left edge of the core, and a
+way to clear them has not been found yet.
 
 Known limits
 ------------
