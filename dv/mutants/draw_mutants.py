@@ -49,7 +49,13 @@ def candidate_lines(rtl_dir):
                 if "=" not in code and "if" not in code:
                     continue
                 lines.append((name, number, text.rstrip("\n")))
-    return lines
+
+    # Keep only lines whose text is unique in the file, so a later edit can't leave a row
+    # with several identical copies to choose from
+    seen = {}
+    for name, _, text in lines:
+        seen[(name, text.strip())] = seen.get((name, text.strip()), 0) + 1
+    return [line for line in lines if seen[(line[0], line[2].strip())] == 1]
 
 
 def shuffled(items, seed):
@@ -82,26 +88,39 @@ def main():
     args = parser.parse_args()
 
     existing = set()
+    existing_text = set()
+    classes = {"control": 0, "data": 0}
     next_id = 1
     if os.path.exists(args.table):
         with open(args.table) as handle:
             for row in handle:
+                # Keep the id of a row that left the table, so it is never reused
+                retired = re.match(r"#\s*left\s+(\d+)\b", row)
+                if retired:
+                    next_id = max(next_id, int(retired[1]) + 1)
                 if row.startswith(("#", "id\t")) or not row.strip():
                     continue
                 fields = row.rstrip("\n").split("\t")
                 existing.add((fields[2], int(fields[3])))
+                existing_text.add((fields[2], fields[6]))
+                classes[fields[4]] += 1
                 next_id = max(next_id, int(fields[0]) + 1)
 
-    candidates = [line for line in candidate_lines(args.rtl) if line[:2] not in existing]
+    # Skip drawn lines, also where an edit has moved them
+    candidates = [line for line in candidate_lines(args.rtl)
+                  if line[:2] not in existing and (line[0], line[2].strip()) not in existing_text]
     def is_control(line):
         return line[0] in CONTROL_FILES or bool(CONTROL_WORDS.search(line[2]))
     control = [line for line in candidates if is_control(line)]
     data = [line for line in candidates if not is_control(line)]
     print(f"draw: {len(control)} control and {len(data)} data lines to draw from")
 
+    # Draw so that the whole table stays half control
+    total = classes["control"] + classes["data"] + args.count
+    want_control = min(args.count, max(0, total // 2 - classes["control"]))
     rows = []
-    for group, pool, want in (("control", control, args.count // 2),
-                              ("data", data, args.count - args.count // 2)):
+    for group, pool, want in (("control", control, want_control),
+                              ("data", data, args.count - want_control)):
         taken = 0
         for position, (name, number, text) in enumerate(shuffled(pool, args.seed + group)):
             if taken == want:
