@@ -139,7 +139,8 @@ def main():
         if write_header:
             handle.write("# Deliberate test bugs: each row is a one-line fault planted in a copy of rtl/,\n")
             handle.write("# never in the product. The named test must fail on the copy, or the named eqy job\n")
-            handle.write("# (dv/mutants/eqy) must prove the copy equal to the unchanged design.\n")
+            handle.write("# (dv/mutants/eqy) or miter (dv/mutants/sby) must prove the copy equal to the\n")
+            handle.write("# unchanged design. A row that left the table is kept as a comment line.\n")
             handle.write("id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\twaiver\n")
         for unit, name, number, group, operator, old, new in rows:
             handle.write(f"{next_id}\t{unit}\t{name}\t{number}\t{group}\t{operator}\t{old}\t{new}\t-\t-\n")

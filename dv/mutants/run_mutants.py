@@ -9,6 +9,13 @@ import shutil
 import subprocess
 import sys
 
+# Longest a miter proof may run, elaboration included
+MITER_LIMIT = 600
+
+# Test columns that name a proof rather than a simulation
+PROOFS = ("eqy:", "sby:")
+
+
 def read_table(path):
     rows = []
     with open(path) as handle:
@@ -123,6 +130,8 @@ def run_row(row, work, timeout, templates, mutate=True):
     bench, _, test = row["test"].partition(":")
     if bench == "eqy" and test:
         return prove_row(ident, test, rtl_copy, folder, timeout, moved)
+    if bench == "sby" and test:
+        return miter_row(ident, test, rtl_copy, folder, timeout, moved)
     if bench not in ("top", "gate") or not test:
         return ident, "NO-TEST", f"test column '{row['test']}' names no bench and test"
     for list_path in ("rtl/cpo_top.f", "dv/unit/gate/tb.f"):
@@ -185,6 +194,29 @@ def prove_row(ident, name, rtl_copy, folder, timeout, moved):
                                          f"eqy exit code {run.returncode}")
 
 
+def miter_row(ident, name, rtl_copy, folder, timeout, moved):
+    """Prove the mutated copy equal to the unchanged design with a SymbiYosys miter."""
+    script = os.path.join(os.path.dirname(os.path.abspath(__file__)), "sby", name + ".py")
+    if not os.path.exists(script):
+        return ident, "NO-TEST", moved + f"no miter script {script}"
+    limit = min(timeout, MITER_LIMIT)
+    command = [sys.executable, script, "--gold", "rtl", "--copy", rtl_copy,
+               "--work", os.path.join(folder, "miter"), "--timeout", str(limit)]
+    try:
+        run = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                             timeout=limit + 60)
+    except subprocess.TimeoutExpired:
+        return ident, "NOT-PROVED", moved + "the proof ran out of time"
+    output = run.stdout.decode(errors="replace")
+    with open(os.path.join(folder, "run.log"), "w") as handle:
+        handle.write(output)
+    last = [line for line in output.splitlines() if line.strip()]
+    note = last[-1].split(": ", 1)[-1] if last else f"exit code {run.returncode}"
+    if run.returncode == 0 and re.search(r"^gate-miter: PASS", output, re.M):
+        return ident, "PROVED", moved + note
+    return ident, "NOT-PROVED", moved + note
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
@@ -211,7 +243,7 @@ def main():
 
     # Run every named test once on the unchanged design first
     baseline = {}
-    tests = sorted({row["test"] for row in rows if not row["test"].startswith("eqy:")})
+    tests = sorted({row["test"] for row in rows if not row["test"].startswith(PROOFS)})
     print(f"mutants: baseline runs of {len(tests)} tests on the unchanged design", flush=True)
     reference = {"id": "0", "file": "", "line": "0", "old": "", "new": ""}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
@@ -232,7 +264,7 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             ident, verdict, note = future.result()
-            if not row["test"].startswith("eqy:") and not baseline.get(row["test"], False):
+            if not row["test"].startswith(PROOFS) and not baseline.get(row["test"], False):
                 verdict, note = "BASELINE-FAILS", f"{row['test']} fails on the unchanged design"
             waived = row["waiver"] not in ("", "-")
             shown = f"{verdict} (waived: {row['waiver']})" if waived and verdict == "SURVIVED" else verdict
