@@ -212,7 +212,7 @@ def miter_row(ident, name, rtl_copy, folder, timeout, moved):
         handle.write(output)
     last = [line for line in output.splitlines() if line.strip()]
     note = last[-1].split(": ", 1)[-1] if last else f"exit code {run.returncode}"
-    if run.returncode == 0 and re.search(r"^gate-miter: PASS", output, re.M):
+    if run.returncode == 0 and re.search(r"^[\w-]+: PASS\b", output, re.M):
         return ident, "PROVED", moved + note
     return ident, "NOT-PROVED", moved + note
 

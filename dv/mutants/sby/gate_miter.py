@@ -35,18 +35,18 @@ def log(text):
     print(f"gate-miter: {text}", flush=True)
 
 
-def elaborate(name, rtl, lines, work):
+def elaborate(name, rtl, lines, flop, work):
     """Flatten one copy, map its RAMs to flops and expose every flop as an output."""
-    # The planted copy reads the design's flops in place of its own, pass_reg aside. While
-    # the states are equal this changes nothing, and it lets the two copies share logic.
+    # The planted copy reads the design's flops in place of its own, the planted flop aside.
+    # While the states are equal this changes nothing, and it lets the copies share logic.
     script = os.path.join(work, f"{name}.ys")
     files = " ".join(os.path.join(rtl, file) for file in GATE_FILES)
     with open(script, "w") as handle:
         handle.write(f"read_slang --top cpo_gate -G LINES={lines} -I {rtl} {files}\n")
         handle.write("prep -top cpo_gate\nflatten\nmemory_map\nopt -fast\n")
         if name == "copy":
-            handle.write("expose -dff -cut w:* w:pass_reg %d\n")
-            handle.write("expose -dff w:pass_reg\n")
+            handle.write(f"expose -dff -cut w:* w:{flop} %d\n")
+            handle.write(f"expose -dff w:{flop}\n")
         else:
             handle.write("expose -dff\n")
         handle.write(f"rename cpo_gate cpo_gate_{name}\n")
@@ -74,18 +74,18 @@ def verilog_name(name):
     return name if re.fullmatch(r"[A-Za-z_]\w*", name) else "\\" + name + " "
 
 
-def write_miter(ports, copy_ports, path):
+def write_miter(ports, copy_ports, flop, path):
     original = {"clk", "rst_n", *FLAGS, *[name for group in PAYLOADS.values() for name in group]}
     inputs = [port for port in ports if port[0] == "input"]
     cuts = {name[:-2]: width for direction, width, name in copy_ports
             if direction == "input" and name.endswith(".i")}
     outputs = {port[2]: port[1] for port in ports if port[0] == "output"}
     state = [(width, name) for name, width in outputs.items() if name not in original]
-    if "pass_reg" not in [name for _, name in state]:
-        raise SystemExit("gate-miter: pass_reg is not among the exposed flops")
-    if "pass_reg" in cuts or set(cuts) - set(outputs):
+    if flop not in [name for _, name in state]:
+        raise SystemExit(f"gate-miter: {flop} is not among the exposed flops")
+    if flop in cuts or set(cuts) - set(outputs):
         raise SystemExit("gate-miter: the planted copy is cut at a flop that is not paired")
-    rest = [(width, name) for width, name in state if name != "pass_reg"]
+    rest = [(width, name) for width, name in state if name != flop]
     rest_width = sum(width for width, _ in rest)
     places = {}
     low = 0
@@ -103,15 +103,15 @@ def write_miter(ports, copy_ports, path):
             if name in original:
                 out.append(f"    wire {f'[{width - 1}:0] ' if width > 1 else ''}{copy}_{name};")
         out.append(f"    wire [{rest_width - 1}:0] {copy}_rest;")
-        out.append(f"    wire {copy}_pass;")
+        out.append(f"    wire [{outputs[flop] - 1}:0] {copy}_flop;")
     for copy in ("gold", "copy"):
         out.append(f"    cpo_gate_{copy} u_{copy} (")
         connections = [f"        .{verilog_name(name)}({name})" for _, _, name in inputs]
         for name, width in outputs.items():
             if name in original:
                 connections.append(f"        .{name}({copy}_{name})")
-            elif name == "pass_reg":
-                connections.append(f"        .pass_reg({copy}_pass)")
+            elif name == flop:
+                connections.append(f"        .{flop}({copy}_flop)")
             else:
                 high, low = places[name]
                 connections.append(f"        .{verilog_name(name)}({copy}_rest[{high}:{low}])")
@@ -138,15 +138,15 @@ def write_miter(ports, copy_ports, path):
         if (!started) begin
             assume (!rst_n);
             assume (gold_rest == copy_rest);
-            assume (gold_pass == copy_pass);
+            assume (gold_flop == copy_flop);
         end
     end
 
-    // Check the state, where pass_reg may differ only just after a reset
+    // Check the state, where the planted flop may differ only just after a reset
     always @* begin
         if (started) begin
             assert (gold_rest == copy_rest);
-            assert (after_reset || (gold_pass == copy_pass));
+            assert (after_reset || (gold_flop == copy_flop));
         end
     end
 """)
@@ -173,6 +173,7 @@ def main():
     parser.add_argument("--copy", required=True, help="folder of the planted copy")
     parser.add_argument("--work", required=True)
     parser.add_argument("--lines", type=int, default=4)
+    parser.add_argument("--flop", default="pass_reg", help="flop whose reset value was changed")
     parser.add_argument("--depth", type=int, default=3)
     parser.add_argument("--timeout", type=int, default=600)
     args = parser.parse_args()
@@ -184,7 +185,7 @@ def main():
     log(f"elaborating both copies at {args.lines} lines")
     with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
         codes = list(pool.map(lambda item: elaborate(item[0], os.path.abspath(item[1]),
-                                                     args.lines, work),
+                                                     args.lines, args.flop, work),
                               [("gold", args.gold), ("copy", args.copy)]))
     if any(codes):
         log(f"FAIL: elaboration failed, see {work}/gold.log and {work}/copy.log")
@@ -196,7 +197,7 @@ def main():
     if gold_outputs != copy_outputs:
         log("FAIL: the two copies expose different flops, so the states can't be paired")
         return 2
-    count, bits = write_miter(gold_ports, copy_ports, os.path.join(work, "miter.v"))
+    count, bits = write_miter(gold_ports, copy_ports, args.flop, os.path.join(work, "miter.v"))
     log(f"{count} flop groups ({bits} bits) paired after {time.time() - start:.0f} s")
 
     # Prove by k-induction, so that a pass holds for every depth
