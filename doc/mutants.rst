@@ -3,39 +3,52 @@ Planted faults
 
 The planted-fault table ``dv/mutants/mutants.tsv`` holds thirty one-line faults in
 the RTL. They are deliberate test bugs, used to measure whether the tests notice a
-wrong line, and each one is only ever applied to a copy of ``rtl/``. The lines were
-drawn once with ``shuf`` across the units by ``dv/mutants/draw_mutants.py``, fifteen
-from control logic and fifteen from data paths, and each line got the first
-operator of a fixed list that applies to it. A row gives the file, the drawn line,
-the old and new text, and either the test that must fail on the copy or the
-equivalence job that proves the copy equal to the unchanged design. Rows are never
-edited apart from their test and waiver columns. A later draw only adds rows.
+wrong line, and each one is only ever applied to a copy of ``rtl/``. The first
+thirty lines were drawn once with ``shuf`` across the units by
+``dv/mutants/draw_mutants.py``, fifteen from control logic and fifteen from data
+paths, and each line got the first operator of a fixed list that applies to it. A row gives the file, the drawn line,
+the old and new text, and either the test that must fail on the copy or the proof
+that the copy is equal to the unchanged design. Rows are never edited apart from
+their test and waiver columns. A row leaves the table only when its copy does not
+build or its drawn line is gone, and it is then kept as a comment line that starts
+with ``# left``, so its number is never used again. A later draw only adds rows.
+
+A later draw keeps the table half control. It takes only lines whose text occurs
+once in their file and are not already in the table, so that the runner can follow
+each line through later edits. That rule came after the first draw, so the first
+thirty rows come out again only from the script and the RTL of the commit that drew
+them. You draw more rows with::
+
+    python3 dv/mutants/draw_mutants.py --table dv/mutants/mutants.tsv --count 1
+
+The table must be committed with its new rows before any of them is run.
 
 Running the table
 -----------------
 
 ``make mutants`` runs the rows of the units listed in ``dv/mutants/enabled.txt``,
 which is the part that runs in CI. A unit is listed once every row of it is
-killed, proved equal or waived. To run every row, call the runner directly::
+killed, proved equal or waived, and every unit with a row is now listed. To run a
+few rows, call the runner directly::
 
     python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv \
-        --enabled dv/mutants/enabled.txt --all --work build/mutants-all --jobs 2 \
-        --top-run "..." --gate-run "..."
+        --enabled dv/mutants/enabled.txt --all --only 10,12 \
+        --work build/mutants-some --jobs 2 --top-run "..." --gate-run "..."
 
 with the two run commands that the Makefile passes (``MUTANT_TOP_RUN`` and
-``MUTANT_GATE_RUN``). ``--only 10,12`` limits the run to a few rows.
+``MUTANT_GATE_RUN``). ``--all`` also takes rows of units that are not listed.
 
 The runner first runs every named test on the unchanged design, and a row whose
 test fails there counts as a failure. It then copies ``rtl/``, replaces the drawn
-line with the new text, and runs the test in the simulator or the eqy job. The
-results are:
+line with the new text, and runs the test in the simulator, the eqy job
+(``eqy:`` in the test column) or the miter script (``sby:``). The results are:
 
 ======================  ========================================================
 Result                  Meaning
 ======================  ========================================================
 ``KILLED``              The test failed: a check, a bound assertion or the
                         testbench's cycle watchdog fired
-``PROVED``              The eqy job proved every partition of the copy equal
+``PROVED``              The eqy job or the miter proved the copy equal
 ``SURVIVED``            The test still passes. With a waiver the row passes.
 ``BUILD-ERROR``         The test never started. This is no kill.
 ``TIMEOUT``             The wall-clock limit was reached. This is no kill.
@@ -45,16 +58,19 @@ Result                  Meaning
 ======================  ========================================================
 
 Only ``KILLED``, ``PROVED`` and a waived ``SURVIVED`` pass. Each simulation gets a
-compile cache of its own, which is deleted once the test has run.
+compile cache of its own, which is deleted once the test has run. A simulation or
+an eqy job is stopped after 15 minutes (``--timeout``), and a miter after
+10 minutes, its elaboration included.
 
 Edits above a drawn line move it. The runner finds the commit in which the row
 entered the table, maps the line through ``git diff`` from that commit to the
 working copy, and reports each moved line as "line N followed to M". A line that
 was itself rewritten is followed only to its one new copy. In a clone without
 history, a moved line is taken only when exactly one copy is left in its file, and
-otherwise the row fails. Following the nearest copy instead picked the wrong
-statement for rows 1, 12 and 30, so the results of those rows before this change
-don't hold.
+otherwise the row fails. Rows 1, 3, 6, 10 and 12 have more than one copy of their
+text in their file, so they need the history. Following the nearest copy instead
+picked the wrong statement for rows 1, 12 and 30, so the results of those rows
+before this change don't hold.
 
 Equivalence proofs
 ------------------
@@ -97,7 +113,7 @@ Rows 5 and 22 are proved on ``cpo_gate_fwd`` built with 8 lines:
   proof holds under that rule only.
 
 Both jobs merge the per-bit partitions of the job data, the byte valids and the
-per-ID read counters, so ``m5.eqy`` has 392 partitions and ``m22.eqy`` has 1,338.
+per-ID read counters, so ``m5.eqy`` has 393 partitions and ``m22.eqy`` has 1,339.
 Run side by side, they took 3 min 49 s and 6 min 0 s. Without the merge,
 ``m22.eqy`` ran past the runner's 15-minute limit.
 
@@ -105,14 +121,44 @@ eqy compares a bit only where the unchanged copy is defined. Registers start
 undefined, so each of these proofs covers every run from its first reset and says
 nothing about the cycles before it.
 
-Row 28 is not proved. With ``pass_reg`` reset low, ``cpo_gate`` spends the first
-cycle after reset in buffered mode and then follows the unchanged copy. Every port
-is closed in that cycle, so by inspection no valid, ready or response differs, but
-the AW and W payload outputs select the drain's registers instead of the input
-slices'. Neither
-is reset, so after a reset in mid-traffic the payload seen while ``m_axi_awvalid``
-and ``m_axi_wvalid`` are low differs between the copies. The copies are equal only
-with the payload compared under its valid, which no job here does.
+Miter proof of row 28
+---------------------
+
+Row 28 resets ``pass_reg`` of ``cpo_gate`` low. The copy then spends the first
+cycle after a reset in buffered mode and follows the design from the next cycle.
+Every port is closed in that cycle, but the AW and W payload outputs select the
+drain's registers instead of the input slices', and neither is reset. The copies
+are therefore equal only with each payload compared while its valid is high, which
+eqy does not offer, so the row is proved with a SymbiYosys miter
+(``sby:gate_miter``).
+
+``dv/mutants/sby/gate_miter.py`` builds both copies with 4 lines, as the formal
+proofs of the gate do, maps their RAMs to flops and pairs every flop of one copy
+with the same flop of the other. It then writes a miter and proves it by
+k-induction (``smtbmc``, depth 3), which is unbounded. The miter works as follows:
+
+* Both copies start in reset from one arbitrary state, and they see the same
+  inputs in every cycle.
+* Valids, readies and the status outputs must agree in every cycle. Each payload
+  (B, R, AW, W and AR) must agree while its valid is high.
+* Every paired flop must agree, except ``pass_reg`` in the cycle after a reset.
+  This is the invariant that makes the induction close.
+* The planted copy reads the design's flops in place of its own, ``pass_reg``
+  aside. While the states agree this changes nothing, and it lets the solver merge
+  the logic of the two copies. Without it the induction step did not finish in
+  5 minutes.
+
+The miter starts from a reset, so it says nothing about the cycles before the first
+one. Before it the copies run the same logic from the same state.
+
+To check that the miter can fail, it was run on two copies that must differ. The
+copy of row 30 (``aw_routed_reg`` resets high) failed the flop check in the first
+cycle after reset. A hand-made copy that inverts ``m_axi_awaddr`` when it comes from
+the drain failed the AW payload check in the base case. Both runs ended with a
+trace, after 220 s and 221 s on the loaded machine. The script is run by hand for such a check, for example::
+
+    python3 dv/mutants/sby/gate_miter.py --gold rtl --copy build/copy/rtl \
+        --work build/copy/miter
 
 Waivers
 -------
@@ -132,26 +178,39 @@ copies and is expected to fail, but it was not run for this table. Neither
 Verilator ``-Wall`` nor slang flags the index. The row is waived, and it is the
 second and last waiver the table allows.
 
+Rows that left the table
+------------------------
+
+Row 14 (``cpo_seq``, the self-test fault ``fault_now = 1'b1;``) left the table
+because its line is gone. The statement was rewritten when the sequencer began to
+count faults in fault mode, and the same text now stands in six places of the fault
+logic, so no single line is the drawn one. Row 31 replaces it. It was drawn by the
+script with its default seed, which took one control line because the table then
+held 14 control and 15 data rows. It changes the commit wait of ``cpo_ckpt`` from
+``done_reg && match_reg && !cancel`` to ``done_reg || match_reg && !cancel``.
+
 Results
 -------
 
-The last full run of ``make mutants`` (8 jobs, on the design after the
-checker-responder and fault-counting changes) ran 27 rows of eleven units. Rows 7
-and 16 are killed again now that ``reset_regs`` passes. 26 rows passed: 20 killed,
-4 proved equal and 2 waived. Row 14 failed as ``LINE-GONE``: its drawn line, the
-self-test fault in ``cpo_seq``, was rewritten when the sequencer began to count
-faults in fault mode, and the statement now stands in three places, so the runner
-refuses to pick one. Until the row is resolved, ``cpo_seq`` is out of
-``dv/mutants/enabled.txt``, and its rows 1, 3, 6, 9, 12 and 14 do not run in CI.
+The last full run of ``make mutants JOBS=3`` ran on 2026-12-20 from 19:59 to 20:26
+UTC, with every unit listed in ``dv/mutants/enabled.txt``. The machine was shared
+and heavily loaded during the run (a load average of 40 to 49 on 8 cores). It ran
+all 30 rows of twelve units, and 28 passed: 23 killed, 3 proved equal and 2 waived.
+Rows 5 and 22 failed as ``NOT-PROVED``, because their eqy jobs reached the runner's
+15-minute limit. Unloaded, the same jobs had taken 3 min 49 s and 6 min 0 s. The
+miter of row 28 passed in 529 s of its 600 s limit, of which the solver itself used
+93 s of CPU time.
 
-Rows 19, 28 and 30 of ``cpo_gate`` were run with ``--all --only 19,28,30``. Rows 19
-and 30 are killed and row 28 survives, so ``cpo_gate`` stays out of
-``dv/mutants/enabled.txt``. Both waivers are used, so row 28 needs a new test or a
-proof.
+Run again with ``--only 5,22`` from 20:27 UTC, while the load fell from 25 to 7,
+row 5 was proved (all 393 partitions) in about 14 minutes and row 22 again reached
+the limit. Row 22 was then run alone from 20:43 UTC at a load of about 12 and was
+proved (all 1,339 partitions) in 8 minutes. Every row therefore passes, but not
+yet in one run. On a busy machine the two eqy jobs of ``cpo_gate_fwd`` can reach
+the limit, and ``make mutants`` then fails.
 
-==  =====================  =======  ============  ===================================
+==  =====================  =======  ============  =====================================
 ID  Unit                   Class    Result        Test or proof
-==  =====================  =======  ============  ===================================
+==  =====================  =======  ============  =====================================
 1   ``cpo_seq``            control  killed        ``rollback_recover``
 2   ``cpo_gate_drain``     control  killed        ``cross_id_order_8`` (gate unit)
 3   ``cpo_seq``            control  killed        ``lock_entry_exit``
@@ -165,7 +224,6 @@ ID  Unit                   Class    Result        Test or proof
 11  ``cpo_gate_drain``     control  killed        ``cross_id_order_8`` (gate unit)
 12  ``cpo_seq``            control  killed        ``clear_pending_flush``
 13  ``cpo_align``          control  waived        ``entry_exit_time_64``
-14  ``cpo_seq``            control  line gone     ``selftest_stuck_lane``
 15  ``cpo_align``          control  killed        ``lock_entry_exit``
 16  ``cpo_regs``           data     killed        ``reset_regs``
 17  ``cpo_chk_responder``  data     killed        ``rollback_recover``
@@ -179,16 +237,21 @@ ID  Unit                   Class    Result        Test or proof
 25  ``cpo_chk_responder``  data     killed        ``rollback_recover``
 26  ``cpo_cmp``            data     killed        ``mismatch_lanes``
 27  ``cpo_gate_read``      data     killed        ``device_read_order_8`` (gate unit)
-28  ``cpo_gate``           data     survived      ``passthrough_8`` (gate unit)
+28  ``cpo_gate``           data     proved equal  ``gate_miter`` (SymbiYosys miter)
 29  ``cpo_rep``            data     proved equal  ``rep_freeze_reset.eqy``
 30  ``cpo_gate``           data     killed        ``reset_traffic_8`` (gate unit)
-==  =====================  =======  ============  ===================================
+31  ``cpo_ckpt``           control  killed        ``rollback_recover``
+==  =====================  =======  ============  =====================================
 
-Rows 1, 10, 12 and 14 name tests that were added or chosen for them. Row 1 moved to
+Rows 11, 27 and 30 are killed by the testbench's cycle watchdog, the others by a
+failed check or a bound assertion. Row 31 is killed by the checkpoint checker's
+``a_commit_after_match``. ``match_reg`` of ``cpo_ckpt`` stays set after a matching
+checkpoint, so the copy commits the epoch in every cycle that no rollback or abort
+cancels.
+
+Rows 1, 10 and 12 name tests that were added or chosen for them. Row 1 moved to
 the rollback flush, which ``lock_entry_exit`` never reaches. ``rollback_restore_words``
 checks that every rollback writes image words 0 to N-1 into both cores and counts
 exactly one rollback per divergence. ``clear_pending_flush`` clears a fault while
 the checker is still undrained with its flush unacknowledged, and checks that the
-flush request stays up until the acknowledge. ``selftest_stuck_lane`` holds the
-AW lane's stage-1 flags of the comparator at zero from the testbench and expects the
-self-test fault.
+flush request stays up until the acknowledge.
