@@ -192,21 +192,16 @@ held 14 control and 15 data rows. It changes the commit wait of ``cpo_ckpt`` fro
 Results
 -------
 
-The last full run of ``make mutants JOBS=3`` ran on 2026-12-20 from 19:59 to 20:26
-UTC, with every unit listed in ``dv/mutants/enabled.txt``. The machine was shared
-and heavily loaded during the run (a load average of 40 to 49 on 8 cores). It ran
-all 30 rows of twelve units, and 28 passed: 23 killed, 3 proved equal and 2 waived.
-Rows 5 and 22 failed as ``NOT-PROVED``, because their eqy jobs reached the runner's
-15-minute limit. Unloaded, the same jobs had taken 3 min 49 s and 6 min 0 s. The
-miter of row 28 passed in 529 s of its 600 s limit, of which the solver itself used
-93 s of CPU time.
+The last full run of ``make mutants JOBS=3`` ran on 2026-12-20 from 20:52 to 21:10
+UTC, with every unit listed in ``dv/mutants/enabled.txt``. It ran all 30 rows of
+twelve units, and all 30 passed: 23 killed, 5 proved equal and 2 waived. The miter
+of row 28 took 167 s, and the eqy job of row 22 about 14 minutes of its 15.
 
-Run again with ``--only 5,22`` from 20:27 UTC, while the load fell from 25 to 7,
-row 5 was proved (all 393 partitions) in about 14 minutes and row 22 again reached
-the limit. Row 22 was then run alone from 20:43 UTC at a load of about 12 and was
-proved (all 1,339 partitions) in 8 minutes. Every row therefore passes, but not
-yet in one run. On a busy machine the two eqy jobs of ``cpo_gate_fwd`` can reach
-the limit, and ``make mutants`` then fails.
+The machine is shared, and the run before it (19:59 to 20:26 UTC, at a load
+average of 40 to 49 on 8 cores) gave the same results except for rows 5 and 22,
+whose eqy jobs reached the 15-minute limit and failed as ``NOT-PROVED``. The miter
+of row 28 then took 529 s of its 600 s. On a busy machine the two eqy jobs of
+``cpo_gate_fwd`` can therefore fail ``make mutants``.
 
 ==  =====================  =======  ============  =====================================
 ID  Unit                   Class    Result        Test or proof
