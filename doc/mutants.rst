@@ -195,7 +195,7 @@ Results
 The last full run of ``make mutants JOBS=3`` ran on 2026-12-20 from 20:52 to 21:10
 UTC, with every unit listed in ``dv/mutants/enabled.txt``. It ran all 30 rows of
 twelve units, and all 30 passed: 23 killed, 5 proved equal and 2 waived. The miter
-of row 28 took 167 s, and the eqy job of row 22 about 14 minutes of its 15.
+of row 28 took 167 s, and the eqy job of row 22 about 10 minutes of its 15.
 
 The machine is shared, and the run before it (19:59 to 20:26 UTC, at a load
 average of 40 to 49 on 8 cores) gave the same results except for rows 5 and 22,
