@@ -1,3 +1,4 @@
 +incdir+rtl
++incdir+dv/tb
 -f dv/models/models.f
 dv/gls/gls_reset.sv
