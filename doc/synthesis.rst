@@ -126,32 +126,43 @@ Results
 -------
 
 Measured with ``make synth`` (``cpo_top``, medium effort, 256 lines, skew up to 16, 512 image
-words). A run takes about a minute and a half on two cores.
+words) on the RTL that carries the fault-path fixes of ``cpo_seq``, ``cpo_ckpt``, ``cpo_regs``,
+``cpo_align``, ``cpo_pair`` and ``cpo_top``. The run took 57 s with three threads.
 
 ===========  =========  =======  ======  ======  ========  ==============
 Unit         Instances  Cells    Flops   Macros  Area um2  Worst slack ps
 ===========  =========  =======  ======  ======  ========  ==============
-cpo_align    2          11,385   3,070   0       1,647.8   619.6
-cpo_axi_mux  2          6,124    1,776   0       927.5     282.2
-cpo_ckpt     2          10,248   2,668   8       6,989.2   764.6
-cpo_cmp      2          1,508    144     0       216.8     763.4
-cpo_gate     2          173,756  37,862  40      35,072.4  87.2
-cpo_log      2          21,682   5,364   0       3,087.4   259.3
-cpo_regs     1          5,363    1,268   0       742.0     69.9
-cpo_rep      2          85,646   18,640  16      13,151.1  265.2
-cpo_seq      2          1,202    216     0       152.2     582.4
+cpo_align    2          11,255   3,070   0       1,645.1   854.9
+cpo_axi_mux  2          6,126    1,776   0       927.8     394.5
+cpo_ckpt     2          10,336   2,676   8       6,998.2   811.4
+cpo_cmp      2          1,532    144     0       218.4     713.8
+cpo_gate     2          173,528  37,862  40      35,052.7  13.5
+cpo_log      2          21,836   5,364   0       3,094.1   311.8
+cpo_regs     1          5,294    1,268   0       737.4     195.2
+cpo_rep      2          85,724   18,640  16      13,166.7  299.9
+cpo_seq      2          1,205    216     0       152.3     460.5
 cpo_sync     1          81       32      0       12.9      2,094.0
-cpo_top      1          8        0       0       0.6       917.7
-Total        19         317,003  71,040  64      61,999.9  69.9
+cpo_top      1          11       0       0       1.4       563.6
+Total        19         316,928  71,048  64      62,007.0  13.5
 ===========  =========  =======  ======  ======  ========  ==============
 
-The netlist meets the clock with a worst slack of 69.9 ps over 79,488 timed endpoints. The
-layout estimate misses it by 21.0 ps, so the clock is not yet shown to hold after layout, which
-has not been run. The ten worst paths run from the APB select (``s_apb_psel``) into the refused
-request counters of ``cpo_regs`` (69.9 to 111.5 ps) and from the gate's head pointer into the
-forwarding unit's line pick (``u_fwd.pick_index_reg``, 87.2 to 115.0 ps).
+The netlist meets the clock with a worst slack of 13.5 ps over 79,496 timed endpoints, with no
+failing endpoint. The six worst paths lie in the gate's forwarding unit. They run from the read
+pointer of its order queue (``u_fwd.u_order.rd_ptr_reg``) and from the gate's head pointer into
+the line pick (``u_fwd.pick_index_reg``), at 13.5 to 31.6 ps. The next ones run from the AW
+register slice of the gate (``u_aw_slice.m_data_reg``) into the line valid flags
+(``line_valid_reg``), at 83.1 ps and more.
 
-Two changes closed the paths of the previous run, which missed by 259.5 ps. The register file
+Note that the gate's RTL did not change between this run and the one before it, which gave the
+same forwarding paths 87.2 ps. The slack of these paths moves by tens of picoseconds from one
+synthesis run to the next, so treat the margin of the gate as thin.
+
+The layout estimate misses the clock by 21.0 ps. Its three failing paths end at unit outputs:
+the gate's empty flag (``gate_empty``), a core port's AW valid in the replicator and the top's
+AW protection bits. Every unit that has been laid out alone meets the clock at both corners
+after routing (*Layout*, section Results). The whole gate has no routed timing yet.
+
+Two changes closed the paths of an earlier run, which missed by 259.5 ps. The register file
 clears its read data by the address decode alone, so the range checks of written values no
 longer sit on the read path. The gate selects the tag register of an allocated line from a
 one-hot copy of the tail pointer, so no index decode sits between the merge decision and the
@@ -167,4 +178,5 @@ through ``rtl/cpo_top.f`` with ``CPO_ASAP7`` defined, takes its constraints from
 ``syn/cpo_top.sdc``, adds the macros' LEF and Liberty files, builds at the slow corner and times
 both the slow and the fast corner. Because the full design is far above 40,000 cells, you can
 set ``DESIGN_NAME`` to a unit, or ``VERILOG_TOP_PARAMS`` to reduced sizes, from the same
-configuration. Layout has not been run yet.
+configuration. The runs, their settings and their results are described in the layout guide
+(*Layout*).
