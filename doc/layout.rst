@@ -155,16 +155,21 @@ Measured with ``make pnr-RUN`` for each run and summed up with ``make pnr-report
 shared machine with two threads a run and two runs at a time. All runs take the clock at
 2,222 ps. Synthesized cells are those of the run's own synthesis, before layout.
 
+The runs of ``cpo_seq``, ``cpo_ckpt``, ``cpo_regs`` and ``cpo_align`` were made on the RTL
+with the fault-path fixes. The fixes also touched ``cpo_pair`` and ``cpo_top``, which are not
+laid out whole, and no other unit, so the other runs were made on RTL that is the same for
+their units.
+
 ===================  ===========  ======  ======  ========  ======  ===  ======
 Run                  Synthesized  Cells   Macros  Area um2  Nets    DRC  Wall s
 ===================  ===========  ======  ======  ========  ======  ===  ======
 ``cpo_sync``         65           101     0       14.9      119     0    131
-``cpo_seq``          550          675     0       79.1      743     0    125
+``cpo_seq``          567          701     0       81.5      770     0    114
 ``cpo_cmp``          752          1,478   0       159.7     2,183   0    131
 ``cpo_axi_mux``      3,201        4,467   0       572.2     5,192   0    194
-``cpo_ckpt``         5,172        5,761   4       3,613.1   6,286   0    187
-``cpo_regs``         5,454        6,265   0       827.1     6,454   0    175
-``cpo_align``        5,715        6,637   0       908.7     7,068   0    167
+``cpo_ckpt``         5,208        5,825   4       3,617.4   6,350   0    154
+``cpo_regs``         5,454        6,266   0       825.8     6,457   0    180
+``cpo_align``        5,716        6,641   0       908.9     7,073   0    170
 ``cpo_log``          11,173       12,227  0       1,660.3   12,678  0    213
 ``cpo_gate_dev``     275          437     0       51.0      523     0    154
 ``cpo_gate_intake``  2,432        3,046   0       318.4     3,286   0    137
@@ -181,18 +186,18 @@ Run                  Corner  Setup worst  Setup total  Hold worst  Hold total
 ===================  ======  ===========  ===========  ==========  ==========
 ``cpo_sync``         WC      1,549.8      0.0          54.2        0.0
 \                    BC      1,666.3      0.0          23.7        0.0
-``cpo_seq``          WC      1,039.1      0.0          39.9        0.0
-\                    BC      1,415.5      0.0          24.4        0.0
+``cpo_seq``          WC      1,073.3      0.0          38.5        0.0
+\                    BC      1,244.0      0.0          24.2        0.0
 ``cpo_cmp``          WC      1,093.0      0.0          37.8        0.0
 \                    BC      1,442.4      0.0          25.3        0.0
 ``cpo_axi_mux``      WC      926.9        0.0          40.0        0.0
 \                    BC      1,134.8      0.0          29.5        0.0
-``cpo_ckpt``         WC      1,141.8      0.0          31.9        0.0
-\                    BC      1,260.5      0.0          24.2        0.0
-``cpo_regs``         WC      454.5        0.0          39.4        0.0
-\                    BC      1,123.4      0.0          21.7        0.0
-``cpo_align``        WC      1,224.1      0.0          44.5        0.0
-\                    BC      1,280.8      0.0          28.8        0.0
+``cpo_ckpt``         WC      1,009.9      0.0          38.7        0.0
+\                    BC      1,246.7      0.0          25.2        0.0
+``cpo_regs``         WC      422.0        0.0          44.0        0.0
+\                    BC      1,115.8      0.0          26.1        0.0
+``cpo_align``        WC      1,221.9      0.0          41.0        0.0
+\                    BC      1,279.4      0.0          26.6        0.0
 ``cpo_log``          WC      1,056.8      0.0          34.9        0.0
 \                    BC      1,235.6      0.0          23.3        0.0
 ``cpo_gate_dev``     WC      1,124.1      0.0          46.5        0.0
@@ -211,7 +216,10 @@ Run                  Corner  Setup worst  Setup total  Hold worst  Hold total
 
 Slack is in picoseconds. These 14 runs pass, so every unit of the pair and the top but the
 gate itself passes layout at full size, and so do the gate's own units. No RTL change was
-needed. The worst setup slack is that of the gate's read unit (381.8 ps at ``WC``).
+needed for layout. The worst setup slack is that of the gate's read unit (381.8 ps at ``WC``).
+
+``make pnr-report`` over all 15 runs prints the figures above and then fails with exit code 2,
+because the whole gate has no final figures.
 
 The whole gate (``cpo_gate``, 85,722 cells and 20 macros after synthesis) does not pass yet.
 It places, gets its clock tree and is globally routed with almost no overflow. After global
