@@ -260,5 +260,6 @@ Known limits
 * A unit that is laid out alone has every port on its edge. The read unit of the gate, with
   over 10,000 pins, needs a utilization of 3 percent, so its wire lengths do not stand for the
   full design.
-* The routed netlists have not yet been checked for equivalence with the RTL, and no
-  gate-level simulation of them has been run.
+* Every routed netlist but the whole gate, which has none, has been proved equivalent to the
+  RTL (``make equiv-pnr``). The gate-level tests run on the synthesized netlist only, so no
+  routed netlist has been simulated.

@@ -109,12 +109,18 @@ access phase is not specified.
 Results
 -------
 
-The runs below were made on the RTL of this branch. The routed netlists are those that the
-layout runs had written by the time of the proof. ``make equiv-pnr`` over all 15 layout runs
-proved 14 of them. The whole ``cpo_gate``, laid out at full size, had no routed netlist yet, so
-it was not proved and the target failed on it. The routed proofs took the module and parameters
+Every run below was made on the RTL with the fault-path fixes of ``cpo_seq``, ``cpo_ckpt``,
+``cpo_regs``, ``cpo_align``, ``cpo_pair`` and ``cpo_top``. The synthesized netlist is the same
+as that of ``make synth`` (316,928 cells, 71,048 flops and 64 macros). The layout runs of
+``cpo_seq``, ``cpo_ckpt``, ``cpo_regs`` and ``cpo_align`` were redone on this RTL, and their
+proofs are marked as redone. The other routed netlists come from earlier layout runs on RTL
+that is the same for their units, because the fixes touched no other unit that is laid out.
+
+``make equiv-pnr`` over all 15 layout runs proved 14 of them and failed on the whole gate
+(``cpo_gate``), which has no routed netlist. The routed proofs took the module and parameters
 of each run from the layout settings (``cpo_sync`` with ``WIDTH=16``, every other unit at its
-defaults). Their times below are those of single runs, while the machine was shared.
+defaults). No run wrote synthesis stages, so the routed proofs had no hints. Times are those of
+single runs on a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -125,67 +131,70 @@ defaults). Their times below are those of single runs, while the machine was sha
      - Figures
    * - ``make equiv-synth``
      - Proved
-     - 317,218 cells, 71,040 flops and 64 macros. 1,536 output bits, 142,080 register inputs
-       and 8,136 macro pins compared, in 867 s.
+     - 1,536 output bits, 142,096 register inputs and 8,136 macro pins compared, in 269 s
    * - ``make equiv-pnr-cpo_sync``
      - Proved
-     - 16 output bits and 64 register inputs, in 3 s
+     - 16 output bits and 64 register inputs, in 1 s
    * - ``make equiv-pnr-cpo_seq``
      - Proved
-     - 71 output bits and 216 register inputs, in 3 s
+     - 71 output bits and 216 register inputs, in 1 s. Redone
    * - ``make equiv-pnr-cpo_cmp``
      - Proved
-     - 15 output bits and 144 register inputs, in 4 s
+     - 15 output bits and 144 register inputs, in 1 s
    * - ``make equiv-pnr-cpo_axi_mux``
      - Proved
-     - 586 output bits and 1,776 register inputs, in 4 s
-   * - ``make equiv-pnr-cpo_regs``
-     - Proved
-     - 434 output bits and 2,620 register inputs, in 6 s
+     - 586 output bits and 1,776 register inputs, in 2 s
    * - ``make equiv-pnr-cpo_ckpt``
      - Proved
-     - 168 output bits, 2,668 register inputs and 300 macro pins, in 5 s
+     - 169 output bits, 2,676 register inputs and 300 macro pins, in 2 s. Redone
+   * - ``make equiv-pnr-cpo_regs``
+     - Proved
+     - 434 output bits and 2,620 register inputs, in 3 s. Redone
    * - ``make equiv-pnr-cpo_align``
      - Proved
-     - 371 output bits and 3,070 register inputs, in 6 s
+     - 371 output bits and 3,070 register inputs, in 2 s. Redone
    * - ``make equiv-pnr-cpo_log``
      - Proved
-     - 446 output bits and 5,364 register inputs, in 12 s
+     - 446 output bits and 5,364 register inputs, in 6 s
    * - ``make equiv-pnr-cpo_gate_dev``
      - Proved
-     - 86 output bits and 156 register inputs, in 3 s
+     - 86 output bits and 156 register inputs, in 1 s
    * - ``make equiv-pnr-cpo_gate_intake``
      - Proved
-     - 1,272 output bits and 702 register inputs, in 2 s
+     - 1,272 output bits and 702 register inputs, in 3 s
    * - ``make equiv-pnr-cpo_gate_read``
      - Proved
-     - 698 output bits and 664 register inputs, in 3 s
+     - 698 output bits and 664 register inputs, in 4 s
    * - ``make equiv-pnr-cpo_gate_drain``
      - Proved
-     - 235 output bits and 6,126 register inputs, in 8 s
+     - 235 output bits and 6,126 register inputs, in 6 s
    * - ``make equiv-pnr-cpo_gate_fwd``
      - Proved
-     - 407 output bits and 8,822 register inputs, in 94 s
+     - 407 output bits and 8,822 register inputs, in 67 s
    * - ``make equiv-pnr-cpo_rep``
-     - Proved
-     - 1,583 output bits, 18,640 register inputs and 848 macro pins, in 432 s
+     - REP_RESULT
+     - REP_FIGURES
+   * - ``make equiv-pnr-cpo_gate``
+     - Failed
+     - No routed netlist, because the layout of the whole gate has not passed detailed routing
    * - ``make gls-top``
      - Passed
-     - ``rollback_recover`` seed 1 in 11,041 cycles. Pair 0 in lock from cycle 310, the
-       checker's state flipped after cycle 2,322 and lock resumed by cycle 3,282, split mode
-       again in cycle 10,977, memories equal to the reference model. 53 s. Seeds 2 and 3
-       also passed.
-   * - ``make gls-reset``
-     - Passed
-     - No control output X in any of the 24 cycles, every reset value as specified. 8 s.
+     - ``rollback_recover`` with seeds 1, 2 and 3 (25 s, 32 s and 34 s). With seed 1, pair 0
+       was in lock from cycle 310, the checker's state was flipped after cycle 2,319, lock
+       resumed by cycle 3,291, split mode was reached again in cycle 10,971 and both memories
+       equaled the reference model in cycle 11,035.
    * - ``make gls-top GLS_TEST=...``
      - Passed
-     - ``lock_entry_exit`` (95 s), ``reset_traffic`` (58 s), ``device_replay`` (88 s),
-       ``stream_skew16`` (56 s) and ``reset_regs`` (20 s), each with seed 1
+     - ``lock_entry_exit`` (67 s), ``reset_traffic`` (39 s), ``device_replay`` (45 s),
+       ``stream_skew16`` (27 s) and ``reset_regs`` (11 s), each with seed 1
+   * - ``make gls-reset``
+     - Failed
+     - The reset check does not compile, because its file list (``dv/gls/gls_reset.f``)
+       lacks the include folder of ``tb_dut.svh`` (``dv/tb``). With ``+incdir+dv/tb`` added
+       to a copy of the list, the same command passed in 24 cycles with no control output X
+       and every reset value as specified.
 
-The equivalence check and the reset check were each also run once on a copy with a planted
-fault, to show that they can fail. A copy of
-the routed ``cpo_seq`` with one AND2 cell replaced by an OR2 was found not equivalent in 3 s. A
-copy of the synthesized ``cpo_top`` with ``fault_o[0]`` and PREADY driven X failed
-``gls-reset``, which named ``fault_o`` bit 0 in the first reset cycle and PREADY in the first
-idle cycle.
+The equivalence check and the reset check were each also run on a copy with a planted fault,
+to show that they can fail. A copy of the synthesized ``cpo_top`` whose ``fault_o[0]`` flop
+drives an open net failed the reset check (with the corrected file list), which named
+``fault_o`` bits 0 and 1 in the first reset cycle. EQUIV_FAULT_SENTENCE
