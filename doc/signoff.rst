@@ -119,8 +119,8 @@ that is the same for their units, because the fixes touched no other unit that i
 ``make equiv-pnr`` over all 15 layout runs proved 14 of them and failed on the whole gate
 (``cpo_gate``), which has no routed netlist. The routed proofs took the module and parameters
 of each run from the layout settings (``cpo_sync`` with ``WIDTH=16``, every other unit at its
-defaults). No run wrote synthesis stages, so the routed proofs had no hints. Times are those of
-single runs on a shared machine.
+defaults). Times are those of single runs on a shared
+machine.
 
 .. list-table::
    :header-rows: 1
@@ -172,8 +172,8 @@ single runs on a shared machine.
      - Proved
      - 407 output bits and 8,822 register inputs, in 67 s
    * - ``make equiv-pnr-cpo_rep``
-     - REP_RESULT
-     - REP_FIGURES
+     - Proved
+     - 1,583 output bits, 18,640 register inputs and 848 macro pins, in 223 s
    * - ``make equiv-pnr-cpo_gate``
      - Failed
      - No routed netlist, because the layout of the whole gate has not passed detailed routing
@@ -197,4 +197,5 @@ single runs on a shared machine.
 The equivalence check and the reset check were each also run on a copy with a planted fault,
 to show that they can fail. A copy of the synthesized ``cpo_top`` whose ``fault_o[0]`` flop
 drives an open net failed the reset check (with the corrected file list), which named
-``fault_o`` bits 0 and 1 in the first reset cycle. EQUIV_FAULT_SENTENCE
+``fault_o`` bits 0 and 1 in the first reset cycle. A copy of the routed ``cpo_seq``
+with one AND2 cell replaced by an OR2 was found not equivalent by ``make equiv-routed`` in 2 s.
