@@ -119,8 +119,7 @@ that is the same for their units, because the fixes touched no other unit that i
 ``make equiv-pnr`` over all 15 layout runs proved 14 of them and failed on the whole gate
 (``cpo_gate``), which has no routed netlist. The routed proofs took the module and parameters
 of each run from the layout settings (``cpo_sync`` with ``WIDTH=16``, every other unit at its
-defaults). Times are those of single runs on a shared
-machine.
+defaults). Times are those of single runs on a shared machine.
 
 .. list-table::
    :header-rows: 1
