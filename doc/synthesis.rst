@@ -127,7 +127,8 @@ Results
 
 Measured with ``make synth`` (``cpo_top``, medium effort, 256 lines, skew up to 16, 512 image
 words) on the RTL that carries the fault-path fixes of ``cpo_seq``, ``cpo_ckpt``, ``cpo_regs``,
-``cpo_align``, ``cpo_pair`` and ``cpo_top``. The run took 57 s with three threads and 50 s with two.
+``cpo_align``, ``cpo_pair`` and ``cpo_top``. The run took 57 s with three threads and 50 s
+with two.
 
 ===========  =========  =======  ======  ======  ========  ==============
 Unit         Instances  Cells    Flops   Macros  Area um2  Worst slack ps
@@ -156,7 +157,7 @@ register slice of the gate (``u_aw_slice.m_data_reg``) into the line valid flags
 Note that the gate's RTL did not change between this run and the one before it, which gave the
 paths into the line pick 87.2 ps. Their slack fell by 73.7 ps although only other units
 changed, so treat the margin of the gate as thin. The figures do not depend on the thread
-count, because a second run with two threads gave the same cells and slack.
+count. A second run with two threads gave the same cells and slack.
 
 The layout estimate misses the clock by 21.0 ps. Its three failing paths end at unit outputs:
 the gate's empty flag (``gate_empty``), a core port's AW valid in the replicator and the top's
