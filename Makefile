@@ -69,31 +69,15 @@ lint-slang:
 # Self-checking tests
 test: test-sim test-gate-sim test-verilator test-gate test-icarus fault-copies
 
-$(BUILD)/vl/Vtb_top: $(shell cat $(RTL_F) $(SVA_F) $(TB_F) 2>/dev/null | grep -v '^[-+]') $(wildcard rtl/*.vh dv/tb/*.svh)
-	@echo "test: building the top-level testbench with verilator"
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
-	    -Irtl -Idv/tb -f $(RTL_F) -f $(SVA_F) -f $(TB_F) --top-module tb_top \
-	    --Mdir $(BUILD)/vl -o Vtb_top > $(BUILD)/vl.build.log 2>&1 || \
-	    (tail -40 $(BUILD)/vl.build.log; exit 1)
-
+# Verilator runs every test on the coverage builds (dv/coverage/coverage.mk), so that
+# make coverage reuses these runs instead of building and running everything again
 test-verilator: | $(BUILD)
-	@$(MAKE) --no-print-directory $(BUILD)/vl/Vtb_top
-	python3 scripts/run_tests.py --label "test (verilator)" --tests $(TESTS) --known $(KNOWN) \
-	    --seeds $(SEEDS) --jobs $(JOBS) --logs $(BUILD)/logs/vl \
-	    --run "$(BUILD)/vl/Vtb_top +TEST={test} +SEED={seed}"
-
-$(BUILD)/gate/Vtb_gate: $(shell cat $(GATE_TB_F) 2>/dev/null | grep -v '^[-+]') $(wildcard rtl/*.v rtl/*.vh dv/unit/gate/*.svh)
-	@echo "test: building the gate testbench with verilator"
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
-	    --unroll-count 4 --output-split 3000 --output-split-cfuncs 300 \
-	    -Irtl -f $(GATE_TB_F) --top-module tb_gate --Mdir $(BUILD)/gate -o Vtb_gate \
-	    > $(BUILD)/gate.build.log 2>&1 || (tail -40 $(BUILD)/gate.build.log; exit 1)
+	@$(MAKE) --no-print-directory $(COV_TOP_DIR)/Vtb_top
+	@$(MAKE) --no-print-directory $(COV_TOP_STAMP)
 
 test-gate: | $(BUILD)
-	@$(MAKE) --no-print-directory $(BUILD)/gate/Vtb_gate
-	python3 scripts/run_tests.py --label "test (gate unit)" --tests $(GATE_TESTS) \
-	    --known $(GATE_KNOWN) --seeds $(SEEDS) --jobs $(JOBS) --logs $(BUILD)/logs/gate \
-	    --run "$(BUILD)/gate/Vtb_gate +TEST={test} +SEED={seed}"
+	@$(MAKE) --no-print-directory $(COV_GATE_DIR)/Vtb_gate
+	@$(MAKE) --no-print-directory $(COV_GATE_STAMP)
 
 # Icarus has no concurrent assertions, so the bound checkers stay out of this build
 ICARUS_TESTS ?= $(shell grep -v '^\#' dv/tests/smoke.txt 2>/dev/null | tr '\n' ',' | sed 's/,$$//')

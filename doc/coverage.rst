@@ -27,11 +27,10 @@ the merged data::
 The annotated copies of the sources in ``build/cov-annotate`` mark every point that was never
 reached.
 
-Most of the time goes into compiling the top-level testbench, whose coverage counters make it
-far larger than the plain build. With ``JOBS=2`` on a shared machine the whole target took
-15.5 minutes, of which the top-level build took 12.3, the gate build 2 and the 71 test runs a
-little over one. A build without C++ optimization compiled in 3.6 minutes, but its tests ran
-eight times slower, so the default optimization is kept.
+These coverage builds are also the Verilator builds of ``make test``. Its Verilator runs
+write the same data files and, when every run passes, a stamp in ``build/cov-data``, so a
+later ``make coverage`` with the same seeds reuses them and only merges and reports. A change
+of the sources, the test lists or the known-issues lists runs them again.
 
 The target fails in these cases:
 

@@ -9,6 +9,9 @@ COV_EXCLUSIONS := dv/coverage/exclusions
 COV_TARGET := 90
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_FLAGS := --coverage-line --coverage-user
+comma := ,
+COV_TOP_STAMP := $(COV_DATA)/top.seeds-$(subst $(comma),-,$(SEEDS)).complete
+COV_GATE_STAMP := $(COV_DATA)/gate.seeds-$(subst $(comma),-,$(SEEDS)).complete
 
 COV_TOP_SOURCES := $(shell cat $(RTL_F) $(SVA_F) $(TB_F) 2>/dev/null | grep -v '^[-+]') \
     $(wildcard rtl/*.vh dv/tb/*.svh)
@@ -36,33 +39,44 @@ coverage-tools:
 coverage-build: $(COV_TOP_DIR)/Vtb_top $(COV_GATE_DIR)/Vtb_gate
 
 $(COV_TOP_DIR)/Vtb_top: $(COV_TOP_SOURCES) | $(BUILD)
-	@echo "coverage: building the top-level testbench with coverage, the longest step (log in $(BUILD)/cov-vl.build.log)"
+	@echo "building the top-level testbench in verilator with coverage (log in $(BUILD)/cov-vl.build.log)"
 	$(VERILATOR) --binary --timing --assert $(COV_FLAGS) -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	    -Irtl -Idv/tb -f $(RTL_F) -f $(SVA_F) -f $(TB_F) --top-module tb_top \
 	    --Mdir $(COV_TOP_DIR) -o Vtb_top > $(BUILD)/cov-vl.build.log 2>&1 || \
 	    (tail -40 $(BUILD)/cov-vl.build.log; exit 1)
 
 $(COV_GATE_DIR)/Vtb_gate: $(COV_GATE_SOURCES) | $(BUILD)
-	@echo "coverage: building the gate testbench with coverage (log in $(BUILD)/cov-gate.build.log)"
+	@echo "building the gate testbench in verilator with coverage (log in $(BUILD)/cov-gate.build.log)"
 	$(VERILATOR) --binary --timing --assert $(COV_FLAGS) -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	    --unroll-count 4 --output-split 3000 --output-split-cfuncs 300 \
 	    -Irtl -f $(GATE_TB_F) --top-module tb_gate --Mdir $(COV_GATE_DIR) -o Vtb_gate \
 	    > $(BUILD)/cov-gate.build.log 2>&1 || (tail -40 $(BUILD)/cov-gate.build.log; exit 1)
 
-# Run every test, one data file a run
+# Run every test, one data file a run. A set of runs that passed leaves a stamp, so the
+# runs of make test serve make coverage.
 coverage-run: coverage-build
-	rm -rf $(COV_DATA) $(BUILD)/logs/cov-top $(BUILD)/logs/cov-gate
-	mkdir -p $(COV_DATA)
 	@status=0; \
-	python3 scripts/run_tests.py --label "coverage (top)" --tests $(TESTS) --known $(KNOWN) \
-	    --seeds $(SEEDS) --jobs $(JOBS) --logs $(BUILD)/logs/cov-top \
+	$(MAKE) --no-print-directory $(COV_TOP_STAMP) || status=1; \
+	$(MAKE) --no-print-directory $(COV_GATE_STAMP) || status=1; \
+	exit $$status
+
+$(COV_TOP_STAMP): $(COV_TOP_DIR)/Vtb_top $(TESTS) $(KNOWN)
+	rm -rf $(COV_DATA)/top.* $(BUILD)/logs/cov-top
+	mkdir -p $(COV_DATA)
+	python3 scripts/run_tests.py --label "test (verilator, top level)" --tests $(TESTS) \
+	    --known $(KNOWN) --seeds $(SEEDS) --jobs $(JOBS) --logs $(BUILD)/logs/cov-top \
 	    --run "$(COV_TOP_DIR)/Vtb_top +TEST={test} +SEED={seed} \
-	    +verilator+coverage+file+$(COV_DATA)/top.{test}.{seed}.dat" || status=1; \
-	python3 scripts/run_tests.py --label "coverage (gate unit)" --tests $(GATE_TESTS) \
+	    +verilator+coverage+file+$(COV_DATA)/top.{test}.{seed}.dat"
+	touch $@
+
+$(COV_GATE_STAMP): $(COV_GATE_DIR)/Vtb_gate $(GATE_TESTS) $(GATE_KNOWN)
+	rm -rf $(COV_DATA)/gate.* $(BUILD)/logs/cov-gate
+	mkdir -p $(COV_DATA)
+	python3 scripts/run_tests.py --label "test (verilator, gate unit)" --tests $(GATE_TESTS) \
 	    --known $(GATE_KNOWN) --seeds $(SEEDS) --jobs $(JOBS) --logs $(BUILD)/logs/cov-gate \
 	    --run "$(COV_GATE_DIR)/Vtb_gate +TEST={test} +SEED={seed} \
-	    +verilator+coverage+file+$(COV_DATA)/gate.{test}.{seed}.dat" || status=1; \
-	exit $$status
+	    +verilator+coverage+file+$(COV_DATA)/gate.{test}.{seed}.dat"
+	touch $@
 
 # Merge the passing runs and judge the figure
 coverage-report:
