@@ -158,6 +158,10 @@ module cpo_seq_sva (
     a_discard_rises_locked :
     assert property ($rose(gate_discard) |-> lock_active);
 
+    // Hold the primary from the discard on, so no read it can retire loses the epoch's bytes
+    a_discard_holds_primary :
+    assert property ($rose(gate_discard) |-> drain_req_p);
+
     // Check the release cycles
     a_entry_release :
     assert property (

@@ -922,6 +922,7 @@ endtask
 `include "tb_tests_rules.svh"
 `include "tb_tests_device.svh"
 `include "tb_tests_faultpath.svh"
+`include "tb_tests_faultread.svh"
 
 task automatic run_base_test(output reg found);
   integer argument;

@@ -365,7 +365,7 @@ module tb_top;
   reg check_device_pops;
 
   // Test groups
-  localparam TEST_GROUPS = 9;
+  localparam TEST_GROUPS = 10;
   reg tests_start;
   integer groups_done;
   integer tests_found;
@@ -448,6 +448,7 @@ module tb_top;
   `TB_TEST_GROUP(rules)
   `TB_TEST_GROUP(device)
   `TB_TEST_GROUP(faultpath)
+  `TB_TEST_GROUP(faultread)
 
   // Hand a composite helper to the helper service and wait for it to finish
   task automatic helper_call(input [4:0] op, input integer arg0, input integer arg1,
