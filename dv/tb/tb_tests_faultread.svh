@@ -7,7 +7,7 @@
 `define FAULTREAD_BOOT (`TB_CODE_BASE + `TB_CODE_STRIDE + 64'h6A0)
 `define FAULTREAD_DEPTH 16
 
-// Primary reads of pair 0 and what the fault did to them
+// Follow the primary's reads of pair 0
 reg faultread_track;
 reg faultread_watch;
 reg faultread_held;
@@ -87,7 +87,7 @@ task automatic faultread_check_beat(input integer id, input [127:0] data);
       changed = (open ^ committed) & lanes;
       faultread_checked = faultread_checked + 1;
 
-      // Bytes the discarded epoch never wrote must be the committed ones
+      // Require the committed byte wherever the discarded epoch wrote nothing
       if (((data ^ committed) & lanes & ~changed) != 128'd0) begin
         faultread_wrong = faultread_wrong + 1;
         $display("[%0d] faultread: read id %h at %h: %h, committed %h", cycle, id, addr, data & lanes,
