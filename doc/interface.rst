@@ -990,14 +990,15 @@ data and OKAY and is never issued. A response that the gate makes itself waits
 behind older reads of the same ID.
 
 A normal read whose AR was taken before the discard and whose data is handed
-over after it can hold bytes of the discarded epoch or not, line by line. A
+over after it may or may not hold bytes of the discarded epoch, line by line. A
 matched line that was copied into the read's merge buffer before the discard
-keeps its bytes, and one not yet copied is left out, so the core sees the
-committed byte or the fabric's byte there (often zero in a fresh memory). Every
-other byte is the one a read taken after the discard would get. Such data is
-never used, because the primary's ``drain_req`` is high from the cycle in
+keeps its bytes, and one not yet copied is left out. A byte written only by
+lines that were left out therefore shows the committed image, from an older line
+or the fabric (often zero in a fresh memory), and a byte that no line of the
+discarded epoch wrote is the one a read taken after the discard would get. Such
+data is never used, because the primary's ``drain_req`` rises in the cycle in
 which the gate enters discard state, a drained core retires nothing more, and
-the flush completes the read before any release. The testbench checks this in
+its flush completes the read before any release. The testbench checks this in
 ``fault_discard_reads``.
 
 After an exit
