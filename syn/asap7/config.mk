@@ -20,7 +20,12 @@ export SDC_FILE = $(CPO_ROOT)/syn/cpo_top.sdc
 export ADDITIONAL_LEFS = $(foreach macro,$(CPO_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(CPO_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = $(or $(PNR_MACRO_HALO_$(DESIGN_NICKNAME)),2 2)
+export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(PNR_MACRO_PLACEMENT_TCL_$(DESIGN_NICKNAME))
+
+# Cut the rows around each macro, 2 um unless the run asks for more
+export MACRO_ROWS_HALO_X = $(or $(word 1,$(PNR_MACRO_ROWS_HALO_$(DESIGN_NICKNAME))),2)
+export MACRO_ROWS_HALO_Y = $(or $(word 2,$(PNR_MACRO_ROWS_HALO_$(DESIGN_NICKNAME))),2)
 
 # Build at the slow corner and check hold at the fast one
 export CORNER = WC
@@ -40,9 +45,6 @@ export HOLD_SLACK_MARGIN = 20
 # exception back, so every later step times the reset as a data input.
 export CPO_PRE_LAYOUT = 1
 export PRE_CTS_TCL = $(CPO_ROOT)/syn/asap7/time_reset.tcl
-
-# Turn back mirrored macros where the run asks for it
-export POST_MACRO_PLACE_TCL = $(PNR_MACRO_ORIENT_TCL_$(DESIGN_NICKNAME))
 
 # Write the figures of each corner after the final timing
 export POST_FINAL_REPORT_TCL = $(CPO_ROOT)/syn/asap7/figures.tcl

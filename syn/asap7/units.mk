@@ -22,7 +22,7 @@ PNR_UTILIZATION_cpo_gate_read = 3
 # Give the synchronizer room for the power straps, which need a core of about 15 um
 PNR_UTILIZATION_cpo_sync = 1
 
-# Keep wide channels between the gate's 20 macros. With 2 um the detailed router still had
-# about 1,300 spacing faults at the pins of facing macro edges after nine iterations.
-PNR_MACRO_HALO_cpo_gate = 6 6
-PNR_MACRO_ORIENT_TCL_cpo_gate = $(CPO_ROOT)/syn/asap7/macro_orient.tcl
+# Place the gate's 20 macros in columns, away from the core edge, and keep the rows
+# 6 um from their sides
+PNR_MACRO_PLACEMENT_TCL_cpo_gate = $(CPO_ROOT)/syn/asap7/gate_macros.tcl
+PNR_MACRO_ROWS_HALO_cpo_gate = 6 2
