@@ -80,9 +80,13 @@ Setting                      Value                   Reason
 \                            1                       ``cpo_sync``, because the power straps need
                                                      a core of about 15 um
 ``PLACE_DENSITY``            0.60
-``MACRO_PLACE_HALO``         2 2                     Every run but the whole gate
-\                            6 6                     ``cpo_gate``, for the channels between
-                                                     facing macro pins
+``MACRO_PLACE_HALO``         2 2
+``MACRO_PLACEMENT_TCL``      ``gate_macros.tcl``     ``cpo_gate`` only, places its macros in
+                                                     five columns
+``MACRO_ROWS_HALO_X``        2                       Every run but the whole gate
+\                            6                       ``cpo_gate``, for a wider channel at the
+                                                     macro pins
+``MACRO_ROWS_HALO_Y``        2
 ``HOLD_SLACK_MARGIN``        20 ps                   Routed parasitics come out a little worse
                                                      than the estimate that hold repair uses
 ``ADDITIONAL_LEFS``          five macros             LEF views of the RAM wrappers' macros
@@ -90,14 +94,12 @@ Setting                      Value                   Reason
 ``GDS_ALLOW_EMPTY``          ``fake.*``              The macros have no GDS of their own
 ``CPO_PRE_LAYOUT``           1                       Leaves ``rst_n`` untimed before placement
 ``PRE_CTS_TCL``              ``time_reset.tcl``      Port timing once the clock tree exists
-``POST_MACRO_PLACE_TCL``     ``macro_orient.tcl``    ``cpo_gate`` only, turns back mirrored
-                                                     macros
 ``POST_FINAL_REPORT_TCL``    ``figures.tcl``         Writes the figures that the summary reads
 ===========================  ======================  ============================================
 
 The per-run values are set in ``syn/asap7/units.mk`` (``PNR_UTILIZATION_RUN``,
-``PNR_MACRO_HALO_RUN`` and ``PNR_MACRO_ORIENT_TCL_RUN``). Because a unit laid out alone has every port on its edge, its
-utilization is set by its pins, not by its cells, and says little about the full design.
+``PNR_MACRO_PLACEMENT_TCL_RUN`` and ``PNR_MACRO_ROWS_HALO_RUN``). Because a unit laid out alone
+has every port on its edge, its utilization is set by its pins, not by its cells, and says little about the full design.
 
 The port delays are those of the Constraints section of the synthesis guide. Every port but
 the clock has a maximum and a minimum delay of its own, inputs and outputs apart. Two things
@@ -152,8 +154,9 @@ Results
 -------
 
 Measured with ``make pnr-RUN`` for each run and summed up with ``make pnr-report``, on a
-shared machine with two threads a run and two runs at a time. All runs take the clock at
-2,222 ps. Synthesized cells are those of the run's own synthesis, before layout.
+shared machine with two threads a run and two runs at a time. The whole gate was laid out
+later with four threads (``PNR_CORES=4``), beside one equivalence proof. All runs take the
+clock at 2,222 ps. Synthesized cells are those of the run's own synthesis, before layout.
 
 ===================  ===========  ======  ======  ========  ======  ===  ======
 Run                  Synthesized  Cells   Macros  Area um2  Nets    DRC  Wall s
@@ -172,6 +175,7 @@ Run                  Synthesized  Cells   Macros  Area um2  Nets    DRC  Wall s
 ``cpo_gate_drain``   10,566       11,839  0       1,700.8   12,491  0    220
 ``cpo_gate_fwd``     22,492       24,999  0       3,273.2   26,952  0    232
 ``cpo_rep``          42,328       49,068  8       7,217.2   52,323  0    321
+``cpo_gate``         85,722       93,661  20      18,303.6  96,100  0    402
 ===================  ===========  ======  ======  ========  ======  ===  ======
 
 Nets counts the routed nets, and every net of these runs is routed.
@@ -207,50 +211,70 @@ Run                  Corner  Setup worst  Setup total  Hold worst  Hold total
 \                    BC      975.7        0.0          27.5        0.0
 ``cpo_rep``          WC      678.6        0.0          33.7        0.0
 \                    BC      1,069.2      0.0          20.7        0.0
+``cpo_gate``         WC      310.5        0.0          31.7        0.0
+\                    BC      983.6        0.0          19.7        0.0
 ===================  ======  ===========  ===========  ==========  ==========
 
-Slack is in picoseconds. These 14 runs pass, so every unit of the pair and the top but the
-gate itself passes layout at full size, and so do the gate's own units. No RTL change was
-needed. The worst setup slack is that of the gate's read unit (381.8 ps at ``WC``).
+Slack is in picoseconds. These 15 runs pass, so every unit of the pair and the top passes
+layout at full size, and so do the whole gate and its own units. No RTL change was needed. The
+worst setup slack is that of the whole gate (310.5 ps at ``WC``).
 
-The whole gate (``cpo_gate``, 85,722 cells and 20 macros after synthesis) does not pass yet.
-It places, gets its clock tree and is globally routed with almost no overflow. After global
-routing its estimated worst setup slack is 374.5 ps and its worst hold slack 20.1 ps. The
-detailed router, however, leaves hundreds of violations at the pins of the
-``fakeregfile_128x64`` macros, and the run had not finished detailed routing when these
-figures were taken, so it has no final timing.
+Whole gate
+----------
 
-The router reports its violation count after each of its passes. None of the three gate runs
-came near zero, and each was stopped by hand.
+Every pin of the ``fakeregfile_128x64`` macro is on its left edge, on ``M4``, 24 nm wide at a
+pitch of 144 nm. The macro's own ``VDD`` and ``VSS`` stripes on ``M4`` begin 24 nm to the right
+of the pins. ``syn/asap7/gate_macros.tcl`` places the 20 macros of the gate unmirrored in five
+columns of four, each near the middle of a fifth of the core, so that every pin faces a channel
+of standard cells and none faces the core edge. The data macros of bank 0 fill the first two
+columns and those of bank 1 the last two, and the valid and attribute macros share the middle
+one. The rows stop 6 um short of each macro on its left and right.
+
+The x of each macro's origin is 0.122 um past a multiple of 0.144 um, so that no ``M3`` or
+``M5`` track crosses a pin, and the router reaches the pins along ``M4`` from the left. Where a
+track crossed the pins, the router dropped vias on them, next to the supply stripes, and most
+columns kept hundreds of spacing violations. The y of the origin is a multiple of 2.16 um,
+which is on the rows and puts every pin on an ``M4`` track. If you move the columns, keep both
+rules.
+
+The router reports its violation count after each of its passes. In the first three runs the
+macro placer placed the macros. It put two columns at the core's left edge, the first with its
+pins facing the edge, and mirrored some macros (``MY`` and ``R180``), whose pins then faced away
+from the cells. Those three runs were stopped by hand, and the fourth was stopped by the router
+once its count no longer fell.
 
 =====================================  ======  ======  ======  ===============================
 Gate run                               Passes  Lowest  Last    Kind of violation
 =====================================  ======  ======  ======  ===============================
-Halo of 2 um                           10      1,304   1,304   Spacing on ``M4`` at the pins
+Macro placer, halo of 2 um             10      1,304   1,304   Spacing on ``M4`` at the pins
                                                                of mirrored macros
-Halo of 6 um                           13      888     2,089   The same
-Halo of 6 um, mirrored macros turned   8       786     1,970   Same-net spacing on ``M4`` at
-                                                               the pins of the two macro
+Macro placer, halo of 6 um             13      888     2,089   The same
+Macro placer, halo of 6 um, mirrored   8       786     1,970   Same-net spacing on ``M4`` at
+macros turned back                                             the pins of the two macro
                                                                columns nearest the core edge
+Five columns, a track on each pin      10      2,328   5,734   Spacing and shorts on ``M4``
+                                                               beside the pins of four of the
+                                                               five columns
+Five columns, no track on the pins     7       0       0       None
 =====================================  ======  ======  ======  ===============================
 
-The placer mirrors some macros about their vertical axis (``MY`` and ``R180``), and the router
-could not reach their pins on the mirrored side. Turning those macros back in the same
-footprint (``syn/asap7/macro_orient.tcl``) cleared nearly all of those faults. The faults that
-are left lie at the pins of the two macro columns nearest the left edge of the core, and a
-way to clear them has not been found yet.
+The last two runs differ only in the x of the origins. In the fourth, an ``M3`` track crossed
+each pin 9 nm and an ``M5`` track 12 nm from its left edge. Its first column, with the same
+offsets, was routed along ``M4`` and had six violations, so a track on the pins does not always
+draw vias onto them. The fifth run passed, and a second run with the same settings gave the
+same figures, which are those in the tables above. Its detailed route took 61 s.
 
 Known limits
 ------------
 
-* The whole gate has router DRC violations, as described above. Its own units pass alone,
-  but the logic of ``cpo_gate.v`` itself (the line tags, allocation and epoch control) is laid
-  out only in the whole-gate run.
+* The placement of the whole gate's macros relies on the ASAP7 track grid and on the pin
+  layout of ``fakeregfile_128x64``. Another macro or platform needs the offsets worked out anew.
 * The pair and the top are not laid out whole, so the wires between units are not timed.
   Each unit alone sees port delays of a fifth of the cycle on both sides, counted from its own
   clock tree.
 * A unit that is laid out alone has every port on its edge. The read unit of the gate, with
   over 10,000 pins, needs a utilization of 3 percent, so its wire lengths do not stand for the
   full design.
-* The routed netlists have not yet been checked for equivalence with the RTL, and no
-  gate-level simulation of them has been run.
+* Of the routed netlists, only that of the whole gate has been proved equal to the RTL
+  (``make equiv-pnr-cpo_gate``, with the 20 macros compared at their pins). No gate-level
+  simulation of them has been run.
