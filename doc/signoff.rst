@@ -117,7 +117,9 @@ proofs are marked as redone. The other routed netlists come from earlier layout 
 that is the same for their units, because the fixes touched no other unit that is laid out.
 
 ``make equiv-pnr`` over all 15 layout runs proved 14 of them and failed on the whole gate
-(``cpo_gate``), which has no routed netlist. The routed proofs took the module and parameters
+(``cpo_gate``), which had no routed netlist then. Its layout passed later, and
+``make equiv-pnr-cpo_gate`` proved that netlist on its own. Every routed netlist is therefore
+proved. The routed proofs took the module and parameters
 of each run from the layout settings (``cpo_sync`` with ``WIDTH=16``, every other unit at its
 defaults). Times are those of single runs on a shared machine.
 
@@ -174,8 +176,8 @@ defaults). Times are those of single runs on a shared machine.
      - Proved
      - 1,583 output bits, 18,640 register inputs and 848 macro pins, in 223 s
    * - ``make equiv-pnr-cpo_gate``
-     - Failed
-     - No routed netlist, because the layout of the whole gate has not passed detailed routing
+     - Proved
+     - The whole gate's routed netlist, with its 20 macros compared at their pins, in 117 s
    * - ``make gls-top``
      - Passed
      - ``rollback_recover`` with seeds 1, 2 and 3 (25 s, 32 s and 34 s). With seed 1, pair 0
@@ -187,14 +189,13 @@ defaults). Times are those of single runs on a shared machine.
      - ``lock_entry_exit`` (67 s), ``reset_traffic`` (39 s), ``device_replay`` (45 s),
        ``stream_skew16`` (27 s) and ``reset_regs`` (11 s), each with seed 1
    * - ``make gls-reset``
-     - Failed
-     - The reset check does not compile, because its file list (``dv/gls/gls_reset.f``)
-       lacks the include folder of ``tb_dut.svh`` (``dv/tb``). With ``+incdir+dv/tb`` added
-       to a copy of the list, the same command passed in 24 cycles with no control output X
-       and every reset value as specified.
+     - Passed
+     - 24 cycles, with no control output X and every reset value as specified (4 s). A first
+       run failed to compile because its file list (``dv/gls/gls_reset.f``) lacked the include
+       folder of ``tb_dut.svh``, which has since been added.
 
 The equivalence check and the reset check were each also run on a copy with a planted fault,
 to show that they can fail. A copy of the synthesized ``cpo_top`` whose ``fault_o[0]`` flop
-drives an open net failed the reset check (with the corrected file list), which named
+drives an open net failed the reset check, which named
 ``fault_o`` bits 0 and 1 in the first reset cycle. A copy of the routed ``cpo_seq``
 with one AND2 cell replaced by an OR2 was found not equivalent by ``make equiv-routed`` in 2 s.
