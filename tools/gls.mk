@@ -1,4 +1,4 @@
-# Simulation of the synthesized netlist, included by the top Makefile after eqcheck.mk
+# Simulation of the synthesized netlist, included by the top Makefile after equiv.mk
 
 GLS_DIR ?= $(BUILD)/gls
 GLS_TEST ?= rollback_recover
