@@ -19,7 +19,7 @@ SLANG ?= slang
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
-include tools/eqcheck.mk tools/gls.mk
+include tools/equiv.mk tools/gls.mk
 include dv/coverage/coverage.mk
 include formal/formal.mk
 
