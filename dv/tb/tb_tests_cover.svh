@@ -321,7 +321,7 @@ endtask
 
 // Enter lock on pair 0, request an exit while a slow device read is at the fabric, and let the checker
 // miss the read's R beat, which the comparator flags during or after the exit's compare
-task automatic cover_exit_over_device_read(input integer latency,
+task automatic cover_exit_over_device_read(input integer latency, input integer delay,
                                            input fast_flush, output integer rollbacks,
                                            output integer checkpoints);
   reg [31:0] rollbacks_before;
@@ -337,6 +337,7 @@ task automatic cover_exit_over_device_read(input integer latency,
     cover_wait_device_ar(0, 1'b1, 20000, issued);
     core_inject(1, `TB_INJ_RREADY, cycle, 10'd0, 6'd0, 1'b0);
     reg_read(pair_reg(0, `CPO_REG_CNT_CKPT), checkpoints_before);
+    repeat (delay) @(posedge clk);
     request_mode(0, `CPO_MODE_SPLIT);
 
     // Wait for split mode, speeding up a rollback flush if asked
@@ -378,7 +379,7 @@ task automatic test_cover_restore_latched;
     core_program(1, 10'd0, 10'd0, 10'd60, 10'd20, 10'd40, 10'd0);
     reg_write(pair_reg(0, `CPO_REG_RETRY_LIMIT), 32'd7);
     for (latency = 20; latency <= 44; latency = latency + 8) begin
-      cover_exit_over_device_read(latency, 1'b1, rollbacks, checkpoints);
+      cover_exit_over_device_read(latency, 0, 1'b1, rollbacks, checkpoints);
       $sformat(text, "device latency %0d: %0d rollbacks, %0d checkpoints in the exit", latency,
                rollbacks, checkpoints);
       note(text);
@@ -391,8 +392,12 @@ task automatic test_cover_restore_latched;
 endtask
 
 // Exits whose compare ends while the comparator flags the checker's missed R beat, swept a
-// cycle at a time from a flag inside the compare to one after the commit
-task automatic test_cover_commit_cancel(input integer first, input integer last);
+// cycle at a time from a flag inside the compare to one after the commit. The exit request is
+// also delayed a cycle at a time, because the compare's start moves with the program's state.
+task automatic test_cover_commit_cancel(input integer first, input integer last,
+                                        input integer delays);
+  integer step;
+  integer delay;
   integer latency;
   integer rollbacks;
   integer checkpoints;
@@ -406,10 +411,12 @@ task automatic test_cover_commit_cancel(input integer first, input integer last)
     reg_write(pair_reg(0, `CPO_REG_RETRY_LIMIT), 32'd7);
     rolled = 0;
     committed = 0;
-    for (latency = first; latency <= last; latency = latency + 1) begin
-      cover_exit_over_device_read(latency, 1'b0, rollbacks, checkpoints);
-      $sformat(text, "device latency %0d: %0d rollbacks, %0d checkpoints in the exit", latency,
-               rollbacks, checkpoints);
+    for (step = 0; step < (last - first + 1) * delays; step = step + 1) begin
+      latency = first + step / delays;
+      delay = step % delays;
+      cover_exit_over_device_read(latency, delay, 1'b0, rollbacks, checkpoints);
+      $sformat(text, "device latency %0d, exit %0d cycles later: %0d rollbacks, %0d checkpoints",
+               latency, delay, rollbacks, checkpoints);
       note(text);
       if (rollbacks > 1) tb_error("one missed R beat rolled back more than once");
       if (checkpoints != 1) tb_error("the exit did not end with exactly one checkpoint");
@@ -434,8 +441,8 @@ task automatic run_cover_test(output reg found);
       "cover_request_in_restore": test_cover_request_in_restore();
       "cover_discard_answer": test_cover_discard_answer();
       "cover_restore_latched": test_cover_restore_latched();
-      "cover_commit_cancel": test_cover_commit_cancel(48, 58);
-      "cover_exit_sweep": test_cover_commit_cancel(44, 69);
+      "cover_commit_cancel": test_cover_commit_cancel(52, 60, 4);
+      "cover_exit_sweep": test_cover_commit_cancel(44, 69, 1);
       default: found = 1'b0;
     endcase
   end
