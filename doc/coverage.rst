@@ -137,6 +137,12 @@ stimulus a cycle at a time across the window in which the point can fire.
      - A comparator mismatch flagged in the cycle a checkpoint compare matches
      - ``cover_commit_cancel``
 
+``cover_commit_cancel`` sweeps the device latency and delays the exit request a cycle at a
+time, because the flag must land in the one cycle between a matching compare and its commit,
+and that cycle moves with the program's state at each exit. In the team simulator the sweep
+reaches ``c_commit_cancel`` once, but the Verilator run of the same sweep misses it, so the
+point is listed in ``dv/coverage/known_misses`` with that reason.
+
 Note that ``c_restore_latched`` needs a rollback flush that ends in the cycle after the
 cores see it. The core models take 64 cycles, so ``cover_restore_latched`` lets both cores of
 the pair acknowledge the flush at once, which the core contract allows.
@@ -144,8 +150,9 @@ the pair acknowledge the flush at once, which the core contract allows.
 Results
 -------
 
-The figures below were measured with ``make coverage JOBS=4`` on the present tests, one seed per
-test except where the test list names more. Every top-level and gate run passed and gave data.
+The figures below were measured with ``make coverage`` in a fresh clone on 8 cores, on the
+Verilator runs of ``make test`` that it reuses, one seed per test except where the test list
+names more. Every one of the 130 top-level and gate runs passed and gave data.
 Each unit includes the modules that only it instantiates (``cpo_rep`` holds the delay lines,
 the checker's responder and the retire signatures), and the shared row holds the AXI
 multiplexer, register slice, FIFO, RAM wrappers, synchronizer and priority picker.
@@ -159,10 +166,10 @@ multiplexer, register slice, FIFO, RAM wrappers, synchronizer and priority picke
      - Branches hit
    * - ``cpo_seq``
      - 171 of 171 (100%)
-     - 100 of 101 (99.0%)
+     - 100 of 101 (99%)
    * - ``cpo_align``
      - 59 of 59 (100%)
-     - 50 of 53 (94.3%)
+     - 52 of 55 (94.5%)
    * - ``cpo_rep``
      - 129 of 129 (100%)
      - 169 of 169 (100%)
@@ -173,29 +180,32 @@ multiplexer, register slice, FIFO, RAM wrappers, synchronizer and priority picke
      - 184 of 188 (97.9%)
      - 262 of 265 (98.9%)
    * - ``cpo_ckpt``
-     - 89 of 89 (100%)
-     - 75 of 76 (98.7%)
+     - 103 of 103 (100%)
+     - 83 of 83 (100%)
    * - ``cpo_log``
-     - 58 of 64 (90.6%)
-     - 75 of 81 (92.6%)
+     - 61 of 64 (95.3%)
+     - 78 of 81 (96.3%)
    * - ``cpo_regs``
      - 164 of 164 (100%)
-     - 106 of 109 (97.2%)
+     - 102 of 103 (99%)
    * - Shared
      - 32 of 32 (100%)
      - 67 of 67 (100%)
    * - Total
-     - 934 of 944 (98.9%)
-     - 949 of 966 (98.2%)
+     - 951 of 958 (99.3%)
+     - 958 of 969 (98.9%)
 
-Seven lines were excluded, and all fourteen cover points of the test plan were hit. The
-largest groups of misses left are a device read that reaches the log while the gate discards
-(``cpo_log``), the clamp of more than seven pending protection errors and a watermark that
-converts to zero lines (``cpo_gate``), a wrapping burst in the gate's forwarding, and a fault
-record cleared in the cycle a new fault arrives (``cpo_regs``).
+Seven lines were excluded. All fourteen cover points of the test plan were hit, and 64 of the
+65 cover points of the bound checkers, the one missed being ``c_commit_cancel`` (see above).
+The misses left, as the report lists them, are the branch of the log after a diverged replay
+(``cpo_log.v`` 531 to 533) and two other log branches (568 and 621), the clamp of more than
+seven pending protection errors and a watermark that converts to zero lines (``cpo_gate.v``
+956 and 885), a wrapping burst in the gate's forwarding (``cpo_gate_fwd.v`` 365), three
+waits for a free state port (``cpo_align.v``) and one branch of the protocol-error counter
+(``cpo_regs.v`` 518).
 
-The whole target took 20 minutes on a machine that other jobs shared, most of it the two
-coverage builds.
+The report step took under a minute, because the runs of ``make test`` were reused. Building
+and running the coverage builds alone took 10 minutes on 8 cores.
 
 What was not run
 ----------------
