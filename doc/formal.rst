@@ -384,6 +384,12 @@ time the target is bounded by ``commit_words`` and ``lines``. The gate's RTL
 was not changed by the restore fix, so its tasks give the same results on the
 RTL before it.
 
+The CI set was run again by ``.ci/run`` in a fresh clone on 8 cores, on the RTL that also
+takes the boot addresses when an exit or a fault clear starts and returns the checkpoint unit
+to idle after a fault. Every task passed again: ``commit_words`` in 314 s, ``lines`` in
+254 s, ``commit_words_4`` in 159 s, ``reads`` in 89 s, ``writes`` in 68 s, ``commit`` in
+47 s, ``reset`` in 40 s, ``phase_count`` in 37 s and ``phase_time`` in 2 s.
+
 The word tasks are the ones closest to their limit. Under a load average near
 50, in an earlier run, ``commit_words`` took 525 s at depth 21 with all four
 image sizes in one task, and ``lines`` took 480 s.
