@@ -197,6 +197,9 @@ UTC, with every unit listed in ``dv/mutants/enabled.txt``. It ran all 30 rows of
 twelve units, and all 30 passed: 23 killed, 5 proved equal and 2 waived. The miter
 of row 28 took 167 s, and the eqy job of row 22 about 10 minutes of its 15.
 
+The same 30 rows passed again in ``.ci/run`` from a fresh clone on 8 cores, on the RTL with
+every fault-path fix: 23 killed, 5 proved equal and 2 waived.
+
 The machine is shared, and the run before it (19:59 to 20:26 UTC, at a load
 average of 40 to 49 on 8 cores) gave the same results except for rows 5 and 22,
 whose eqy jobs reached the 15-minute limit and failed as ``NOT-PROVED``. The miter
