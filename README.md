@@ -1,5 +1,7 @@
 # Chirripo-DCLS
 
+Version 1.0
+
 Chirripo-DCLS is a split-lock safety controller for a cluster of four out-of-order RV64GC
 cores. It serves two core pairs. Software switches each pair at run time between delayed
 lockstep, with 1 to 16 cycles of skew, and independent execution. In lockstep a pair
@@ -20,17 +22,17 @@ a 16 KB gated write buffer until the epoch that made them has been verified.
 
 ## Features
 
-Every unit of the first release is in the RTL, wired into the top level and exercised there.
-Each item below is exercised by a self-checking test that passes (see `dv/tests/tests.txt`
-and `dv/unit/gate/tests.txt`), unless the known-issues list says otherwise.
+Every feature of the requirements is in the RTL, wired into the top level and exercised
+there. Each item below is exercised by a self-checking test that passes (see
+`dv/tests/tests.txt` and `dv/unit/gate/tests.txt`).
 
 - Two independent core pairs, each switched at run time between split mode and delayed
   lockstep through the APB register file, with a one-deep request queue and refusal
   (PSLVERR) of a request that finds it full.
 - Entry that drains and flushes both cores, copies the primary's state (64 to 512 words) into
   the checker, verifies both and releases them in one cycle with the checker 1 to 16 cycles
-  behind. Exit through a final checkpoint, with the checker restarted at a programmed boot
-  address.
+  behind. Exit through a final checkpoint, with the checker restarted at the boot address
+  taken when the exit starts.
 - Skew delay lines in RAM with a register bypass for skew 1, a two-stage bit-exact comparator
   over every AXI channel, the acks and a 64-bit retire signature, with per-lane flags and an
   idle-lane self-test whose injections are counted and whose miss is a fatal fault.
@@ -40,12 +42,14 @@ and `dv/unit/gate/tests.txt`), unless the known-issues list says otherwise.
   limit, and the post-exit drain.
 - Checkpoints on the instruction interval, the watermark, device accesses, a full log, idle
   epochs and exits, with a double-buffered state image, rollback through a restore of both
-  cores and a retry limit.
+  cores and a retry limit. A comparator mismatch flagged before the commit cancels it.
 - A device-read log of 8 entries per pair that replays device reads after a rollback, so the
   device sees each read once, and faults on a diverging or unused replay.
 - Per-phase timeouts, fault records with counts, event counters and a dual-rail fault output.
-  The C header `sw/include/cpo_regs.h` describes the register map, and the test `regs_header`
-  checks it against the block.
+  A fault stops a rollback's restore before the fault clear writes the boot addresses, and a
+  FAULT_CLEAR that meets a new fault is refused with PSLVERR. The C header
+  `sw/include/cpo_regs.h` describes the register map, and the test `regs_header` checks it
+  against the block.
 - Every port opens from a reset flop one cycle after reset, so no ready depends on the reset
   pin or on another unit's payload in the same cycle.
 
@@ -56,15 +60,17 @@ and `dv/unit/gate/tests.txt`), unless the known-issues list says otherwise.
 | `rtl/` | Verilog-2005 RTL, `cpo_top.f` file list, `cpo_defs.vh` shared definitions |
 | `sw/include/cpo_regs.h` | Register map for software |
 | `doc/interface.rst` | The specification: ports, core contract, modes, ordering rules, registers |
-| `doc/design_review.rst` | Cases that broke the plan, their fixes and the tests that cover them |
+| `doc/design_review.rst` | Cases that broke the plan, their fixes, the tests that cover them and the runs without the fixes |
 | `doc/protocol_model.rst` | The Murphi models of the epoch protocol and the gate pipeline |
 | `doc/formal.rst` | The formal proofs, their depths and results |
 | `doc/coverage.rst` | How coverage is measured, the exclusions and the figures |
 | `doc/mutants.rst` | The planted-fault table and its results |
 | `doc/synthesis.rst` | How the design is synthesized and timed, with the latest figures |
-| `dv/` | Testbenches, reference model, bound assertion checkers, coverage, planted faults |
-| `formal/` | SymbiYosys proofs of the gate and the sequencer |
-| `syn/` | Constraints, synthesis report summary, layout configuration |
+| `doc/layout.rst` | How the design is laid out unit by unit, at which sizes and why, with the latest figures |
+| `doc/signoff.rst` | Equivalence of the netlists and the gate-level runs, with the latest results |
+| `dv/` | Testbenches, reference model, bound assertion checkers, coverage, planted faults, gate-level runs |
+| `formal/` | SymbiYosys proofs of the gate, the sequencer and the commit |
+| `syn/` | Constraints, synthesis and layout report summaries, layout configuration |
 | `model/` | Murphi models (`make model`) |
 | `tools/` | Everything that names the team's synthesis, layout, simulation and equivalence tools |
 
@@ -75,13 +81,21 @@ make -k lint test elab mutants coverage formal
 ```
 
 `lint` runs Verilator and slang on both builds and checks the Verible formatting (`make format`
-applies it). `test` runs the top-level tests in Verilator and the team simulator, the smoke list
-in Icarus, the gate's own tests, and the tests that need a planted fault in a copy of the design
-(`dv/faults`). `elab` checks the whole design for latches, loops and bad nets. Other targets:
-`make synth` (full-size synthesis and timing at 450 MHz), `make formal-deep` and
-`make formal-sva` (longer proofs and the simulation versions of the properties) and
-`make model` (protocol models), all outside CI. The tools each step uses are listed in
-`tools/README.rst`.
+applies it). `test` runs the top-level tests in the team simulator and in Verilator, the smoke
+list in Icarus, the gate's own tests, and the tests that need a planted fault in a copy of the
+design (`dv/faults`). The Verilator runs use the coverage builds, so `coverage` reuses them and
+only merges and judges the data. `elab` checks the whole design for latches, loops and bad
+nets. Targets outside CI: `make synth` (full-size synthesis and timing at 450 MHz), `make pnr`
+(layout unit by unit under OpenROAD-flow-scripts), `make equiv-synth`, `make equiv-pnr`,
+`make gls-top` and `make gls-reset` (netlist sign-off), `make review-faults` (the review
+table's tests on copies without their fixes), `make formal-deep` and `make formal-sva` (longer
+proofs and the simulation versions of the properties) and `make model` (protocol models). The
+tools each step uses are listed in `tools/README.rst`.
+
+The top-level testbench runs each group of tests (one `dv/tb/tb_tests_*.svh` file) in a process
+of its own and the composite helpers (lock entry and exit, mode waits, fault clears) in one
+service process, so Verilator compiles it as several small functions. A new test file adds one
+`TB_TEST_GROUP` line in `dv/tb/tb_top.sv`.
 
 ## Measured results
 
@@ -96,51 +110,69 @@ in Icarus, the gate's own tests, and the tests that need a planted fault in a co
 | Rollback, mismatch to release beyond the flush, N = 64 | at most 128 cycles | 69 cycles | `make test` (`rollback_budget_64`) |
 | Rollback, N = 512 | at most 576 cycles | 517 cycles | `make test` (`rollback_budget_512`) |
 | Buffer intake and release in lock, skew 1 and 16 | one beat a cycle each, no bubble at an epoch change | 1.000 beats a cycle in and out, 0 stalls and 0 bubbles across 11 to 12 epoch changes | `make test` (`stream_skew1`, `stream_skew16`) |
-| Clock, ASAP7 slow corner, netlist | 450 MHz (2.222 ns) | met in the netlist, figures in `doc/synthesis.rst` | `make synth` |
-| Line and branch coverage of the RTL | 90% each | 98.9% of lines, 98.2% of branches, 14 of 14 test plan cover points | `make coverage` |
+| Clock, ASAP7 slow corner, synthesized netlist | 450 MHz (2.222 ns) | met, worst slack 13.5 ps, no failing endpoint of 79,496 (316,928 cells, 64 macros) | `make synth` |
+| Layout, ASAP7, 450 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 15 of 15 runs pass at full size (every unit of the pair and the top, the whole gate and its five units): every net routed, 0 DRC, worst setup slack 310.5 ps (`cpo_gate`, WC), worst hold slack 19.7 ps (`cpo_gate`, BC) | `make pnr` |
+| Synthesized full-size netlist equal to the RTL | proved | proved whole | `make equiv-synth` |
+| Routed netlists equal to the RTL | every routed netlist proved | 15 of 15 proved | `make equiv-pnr` |
+| Top-level test on the synthesized netlist | passes | `rollback_recover` passes on seeds 1, 2 and 3 | `make gls-top` |
+| Synthesized netlist leaving reset from X | every control output known | none unknown, reset values as specified | `make gls-reset` |
+| Line and branch coverage of the RTL | 90% each | 99.3% of lines, 98.9% of branches, 14 of 14 test plan cover points, 64 of 65 checker cover points (the missed one listed with its reason) | `make coverage` |
+| Planted faults | 30, each killed, proved equal or one of two waivers | 30 of 30: 23 killed, 5 proved equal, 2 waived | `make mutants` |
+| Formal proofs in CI | every task passes at its stated depth | 9 of 9 tasks pass: the commit proof and the sequencer's two proofs unbounded, the gate's line, write, read and reset checks and the commit's word checks bounded at the depths in `doc/formal.rst` | `make formal` |
+| CI, fresh clone, empty HOME, 8 cores | about 30 minutes | 39.5 minutes, with another CI run sharing two of the cores (every step passed but coverage, whose exclusions no longer fitted the RTL; fixed since, and coverage passed when run again) | `.ci/run` |
+| CI, the same, restricted to 2 cores | under 90 minutes | 79 minutes, with the 8-core run on the same machine for its first 40 minutes (the same step failed, for the same reason, fixed since) | `taskset -c 0,1 .ci/run` |
 
 ## Known issues
 
-Each line names what does not work yet and why. The failing tests stay in the suite and are
-listed in `dv/tests/known_issues.txt`, so they run in CI without failing it.
+Each line names what does not work or is not shown, and why. No top-level or gate unit test
+fails today, so both known-issues lists (`dv/tests/known_issues.txt`,
+`dv/unit/gate/known_issues.txt`) are empty. No known fault corrupts data or hangs a pair whose cores keep the core
+contract.
 
-No top-level or gate unit test fails today, so both known-issues lists are empty. What is
-not done, or not shown, is this:
-
-- Layout (`make pnr`), the equivalence check of a routed netlist and the gate-level
-  simulation have not been run. The synthesized netlist meets 450 MHz, but the synthesis
-  tool's layout estimate misses it, so the clock is not yet shown to hold after layout (the
-  figures are in `doc/synthesis.rst`).
-- Planted fault 28 (the reset value of the gate's pass-through flag) survives and is not
-  proved equivalent. Its copy differs from the design only in payloads that sit under a low
-  valid in the cycle after a reset, which no test can see and eqy does not accept. Until it is
-  proved, the rows of `cpo_gate` itself do not run in CI. Rows 13 and 18 are waived with
-  their reasons in `dv/mutants/mutants.tsv`.
-- Planted fault 14 can't be applied: its line, the self-test fault in `cpo_seq`, was rewritten
-  and now stands in three places. Until the row is resolved, the rows of `cpo_seq` do not run
-  in CI (`doc/mutants.rst`).
-- The top-level testbench inlines every test task into one C++ function of about 300,000
-  lines. Verilator's front end needs about 6 minutes for it, and the function is compiled
-  without optimization (`dv/tb/verilator_opt.mk`), which brought the build from about 33
-  minutes to 7. The coverage build compiles it again. A whole CI run with this change has not
-  been timed, and it is expected to exceed the half-hour aim.
-- The gate's proofs are bounded and run at 4 lines. In CI the byte-level write checks run to
-  a depth of 7 cycles, which reaches no commit, and reads see the youngest bytes only in
-  `make formal-deep` (depth 11). That a commit follows matching states is not proved, because
-  the proof takes the commit as a free input (`doc/formal.rst`).
-- The tests that name a review case do not each show that they fail with the fix removed;
-  that was checked only where a planted fault or a counterexample covers the same line.
-- Random tests run on three fixed seeds and `mismatch_lanes` on three; every other test runs on
-  seed 1. Icarus runs only the smoke list in `dv/tests/smoke.txt`.
-- Settings written in lock mode are checked to wait for the next entry for SKEW and
-  IMAGE_WORDS only; the other settings are only read back.
-- The replay rules that a replayed device read waits for no log room and has the same hold as
-  a new read are in the specification, but no test aims at them.
-- A fault raised in fault mode in the same cycle as an accepted FAULT_CLEAR wins, and the clear
-  is dropped without PSLVERR. The specification does not yet say which wins.
-- A fault during a rollback's restore does not stop the checkpoint unit's restore writes,
-  which with 512 words and an early FAULT_CLEAR could overlap the clear's own writes. No test
-  reaches this.
-- The late-store assertions of the gate count only from the open limit, so they do not check
-  the 80-line reserve itself, and the check that a forwarding job keeps its lines is off for
-  the whole discard state.
+- The gate's synthesized netlist meets 450 MHz by 13.5 ps at the slow corner, and that slack
+  fell by 73.7 ps between two runs in which only other units changed. The synthesis tool's
+  layout estimate of the whole top misses by 21.0 ps on paths between units, which the layout
+  of single units does not time (`doc/synthesis.rst`).
+- The pair and the top are not laid out whole, so the wires between units are not timed after
+  layout. No routed netlist has been simulated at gate level; the gate-level tests run on the
+  synthesized netlist (`doc/layout.rst`, `doc/signoff.rst`).
+- The gate's proofs are bounded and run at 4 lines. In CI the byte-level write checks run to a
+  depth of 7 cycles and the read checks to 9, which reach no commit, because a depth of 14
+  takes hours a task. Only the line-level checks (depth 16) reach a commit, the drain of its
+  line and its B. That a commit follows matching states is proved in full for the control
+  rules, and for the state words only up to the first checkpoint of a run (depths 22 and 23)
+  (`doc/formal.rst`).
+- The gate's proofs assume that a discard lasts at least 16 cycles. The sequencer is shown to
+  keep it for N + 5 cycles after a rollback but only 5 after a fault and its clear, and the
+  path from a drained core to an idle gate port is not proved.
+- Review row 12 (the device-read hold of skew + 4 cycles) is shown only by a bound assertion.
+  At the ports the hold reads skew + 10 cycles on the design and skew + 9 with the fix taken
+  out, and the specification gives no latency from the core port to the fabric, so
+  `device_hold_skews` checks skew + 4 and `make review-faults-bare` fails on that row
+  (`doc/design_review.rst`).
+- The reserve check (`dv/sva/cpo_gate_reserve_sva.sv`) ignores checkpoint requests for four
+  cycles after a commit or discard, because the gate's request takes that long to fall, so a
+  request raised in that window is counted up to four stores late.
+- The eqy proofs of planted faults 5 and 22 (`cpo_gate_fwd`) take 4 to 10 minutes on a quiet
+  machine. On a heavily loaded one they reached the runner's 15-minute limit, and
+  `make mutants` then fails.
+- The state port carries no tag, so a state-read response that a core returns more than 4
+  cycles after a fault can be taken as the answer to a read of the next compare. Only a core
+  that breaks the state port's latency in the core contract can cause this.
+- A fault clear that started while the state-transfer unit was still finishing an earlier
+  operation would change that unit's boot registers in the middle of it. This was found by
+  reading the RTL. The clear's drain makes it unlikely, and no test reaches it.
+- The specification does not give the cycle in which the primary's drain request rises,
+  relative to `fault_o`, when a rollback turns into a fault at the retry limit, so
+  `fault_discard_reads` checks only that it rises first. The reference model discards the open
+  epoch at the fault clear, not at the fault, so that test checks the reads in fault mode
+  itself.
+- `selftest_stuck_lane` forces a flop inside the comparator, so it can't run on a netlist.
+- `c_commit_cancel`, the checker cover point of a mismatch flagged between a matching compare
+  and its commit, is reached by `cover_commit_cancel` in the team simulator but missed by the
+  Verilator run that coverage counts, so it is listed in `dv/coverage/known_misses`.
+- A full CI run takes longer than the half-hour aim on 8 cores (see the results above). The team
+  simulator's top-level runs, the Verilator builds and the planted faults take most of it. On 2
+  cores the proof task `commit_words` took 502 s of its 600 s limit.
+- Random tests, `mismatch_lanes` and `fault_discard_reads` run on two or three fixed seeds, and
+  every other test on seed 1. Icarus runs only the smoke list in `dv/tests/smoke.txt`.
