@@ -69,6 +69,11 @@ module cpo_pair #(
     input wire [1:0] core_st_rvalid,
     input wire [2*`CPO_ST_DATA_W-1:0] core_st_rdata,
 
+    // Offline handshakes
+    input  wire [1:0] offline_req,
+    output wire [1:0] offline_ack,
+    output wire [1:0] offline_deny,
+
     // Synchronized interrupt levels and the levels delivered
     input  wire [2*`CPO_IRQ_W-1:0] irq_sync,
     output wire [2*`CPO_IRQ_W-1:0] core_irq,
@@ -368,6 +373,9 @@ module cpo_pair #(
         .cfg_load(cfg_load),
         .core_drain_ack(core_drain_ack),
         .core_flush_ack(core_flush_ack),
+        .offline_req(offline_req),
+        .offline_ack(offline_ack),
+        .offline_deny(offline_deny),
         .drain_req_p(drain_req_p),
         .drain_req_c(drain_req_c),
         .flush_req_p(flush_req_p),

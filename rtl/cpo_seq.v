@@ -25,6 +25,11 @@ module cpo_seq (
     output wire flush_req_p,
     output wire flush_req_c,
 
+    // Offline handshakes
+    input  wire [1:0] offline_req,
+    output wire [1:0] offline_ack,
+    output wire [1:0] offline_deny,
+
     // Replicator, comparator and gate controls
     output wire lock_active,
     output wire rep_record,
@@ -219,6 +224,16 @@ module cpo_seq (
     assign current_class = phase_class(phase_reg);
     assign both_drained  = &core_drain_ack;
     assign both_flushed  = &core_flush_ack;
+
+    // Deny every offline request until the handshake is built
+    reg [1:0] offline_deny_reg;
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            offline_deny_reg <= 2'b00;
+        end else begin
+            offline_deny_reg <= offline_req;
+        end
+    end
 
     // Open the request port one cycle after reset
     always @(posedge clk) begin
@@ -766,5 +781,7 @@ module cpo_seq (
     assign fault_event = fault_event_reg;
     assign fault_cause = fault_cause_reg;
     assign fault_detail = fault_detail_reg;
+    assign offline_ack = 2'b00;
+    assign offline_deny = offline_deny_reg;
 
 endmodule

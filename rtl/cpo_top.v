@@ -69,6 +69,11 @@ module cpo_top #(
     input wire [4-1:0] core_st_rvalid,
     input wire [4*`CPO_ST_DATA_W-1:0] core_st_rdata,
 
+    // Offline handshakes
+    input  wire [4-1:0] offline_req,
+    output wire [4-1:0] offline_ack,
+    output wire [4-1:0] offline_deny,
+
     // Interrupts
     input  wire [4*`CPO_IRQ_W-1:0] irq_i,
     output wire [4*`CPO_IRQ_W-1:0] core_irq_o,
@@ -281,6 +286,9 @@ module cpo_top #(
                 .core_st_wdata(core_st_wdata[2*p*`CPO_ST_DATA_W+:2*`CPO_ST_DATA_W]),
                 .core_st_rvalid(core_st_rvalid[2*p+:2]),
                 .core_st_rdata(core_st_rdata[2*p*`CPO_ST_DATA_W+:2*`CPO_ST_DATA_W]),
+                .offline_req(offline_req[2*p+:2]),
+                .offline_ack(offline_ack[2*p+:2]),
+                .offline_deny(offline_deny[2*p+:2]),
                 .irq_sync(irq_sync[2*p*`CPO_IRQ_W+:2*`CPO_IRQ_W]),
                 .core_irq(core_irq_o[2*p*`CPO_IRQ_W+:2*`CPO_IRQ_W]),
                 .m_axi_awid(m_axi_awid[p*`CPO_FID_W+:`CPO_FID_W]),
