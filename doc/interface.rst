@@ -14,7 +14,9 @@ primary's writes wait in a gated write buffer of 256 lines of 64 bytes until a
 checkpoint has found the two architectural states equal. A mismatch rolls both
 cores back to the last checkpoint instead of resetting the SoC. The two pairs
 share only the APB register file and the fault output. One clock, shared with
-the cores, and one synchronous active-low reset serve the whole block.
+the cores, and one synchronous active-low reset serve the whole block. A logic
+BIST controller can take one core of a split pair offline for test while its
+partner keeps running (see `Offline handshake`_).
 
 .. code-block:: text
 
@@ -263,6 +265,32 @@ Drain, flush, state and interrupt ports
      - out
      - 4x4
      - Interrupt levels delivered to the cores.
+
+Offline handshake ports
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 10 62
+
+   * - Name
+     - Dir
+     - Width
+     - Meaning
+   * - ``offline_req``
+     - in
+     - 4x1
+     - Level, driven from a flop of the requester. Asks for the core to be
+       taken offline.
+   * - ``offline_ack``
+     - out
+     - 4x1
+     - Level, from a flop. The core is drained, flushed and isolated.
+   * - ``offline_deny``
+     - out
+     - 4x1
+     - Level, from a flop. The request was refused, or its drain or flush
+       timed out.
 
 Fabric AXI4 master ports
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -713,7 +741,7 @@ the checker (both taken when the clear started), word 512 (the control word) is
 written with 0 in both, and both cores are released in the same cycle in split
 mode. ``fault_o`` returns to 2'b01 in the cycle after the clear write, unless
 the other pair holds a fault record. The clear does not change the event
-counters (CNT_CKPT to CNT_SELFTEST).
+counters (CNT_CKPT to CNT_OFFLINE_DENY).
 
 The register file takes a FAULT_CLEAR write whose access phase is in cycle t
 only when the pair is in ``CPO_PH_FAULT`` in cycle t and no fault is raised in
@@ -728,7 +756,8 @@ When a FAULT_CLEAR write meets a new fault in this way, the fault wins. The
 write gets PSLVERR and has no other effect. The record keeps its first fault
 (FAULT_CAUSE and FAULT_DETAIL unchanged), FAULT_COUNT counts the new fault,
 ``fault_o`` stays 2'b10, and the pair stays in ``CPO_PH_FAULT`` until a later
-FAULT_CLEAR is taken. CNT_REFUSED does not count a refused clear. A fault raised
+FAULT_CLEAR is taken. CNT_REFUSED does not count a refused clear, unless it was
+refused because a core was offline. A fault raised
 after the clear has been taken, while the fault-clear sequence runs, sends the
 pair back to ``CPO_PH_FAULT`` with a new record, as in any other phase.
 
@@ -782,8 +811,153 @@ A write to MODE_REQ is a mode request. The pair has a queue one request deep.
   first, and its own checkpoint serves the trigger. An exit request queued
   while a checkpoint compares is served by that checkpoint when it matches, so
   the exit goes on from the commit without a second checkpoint.
-* A request that finds the queue full, or the pair in fault mode, is refused
-  with PSLVERR and counted in CNT_REFUSED. It has no other effect.
+* A request that finds the queue full, the pair in fault mode, or a core of
+  the pair offline, is refused with PSLVERR and counted in CNT_REFUSED. It has
+  no other effect.
+
+Offline handshake
+-----------------
+
+A logic BIST controller can take one core of a split pair offline while the
+partner keeps running. The block drains and flushes the core, isolates it from
+the pair's fabric port and raises ``offline_ack``. The controller then tests
+and resets the core and lowers ``offline_req`` to hand it back, and the core
+restarts at its reset vector. Core c belongs to pair p = c/2, and its partner
+is core c XOR 1. Each core has its own four-phase handshake. ``offline_req[c]``
+falls only after ``offline_ack[c]`` or ``offline_deny[c]`` has risen, and a new
+request waits until both are low.
+
+Acceptance
+~~~~~~~~~~
+
+A request of core c is seen in cycle t when ``offline_req[c]`` is high in t and
+the core's handshake is idle, that is ``offline_ack[c]`` and
+``offline_deny[c]`` are low and the core is not in its offline window. A
+request seen in cycle t is accepted in cycle t when all of these hold in t:
+
+* pair p is in ``CPO_PH_SPLIT``, where the gate may still drain after an exit
+  or a fault clear;
+* no mode request is queued (STATUS[12] clear);
+* no MODE_REQ write for pair p is taken in cycle t (a write whose access phase
+  is in t and gets no PSLVERR);
+* the partner is not in its offline window;
+* for the odd core, the even core's request is not seen in cycle t.
+
+A request that is seen and not accepted is denied. When both cores of a pair
+are seen in the same cycle, the even core's request is therefore decided by the
+other rules and the odd core's is denied. An accepted request opens the core's
+offline window. The core counts as offline from cycle t + 1 until the window
+closes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Accepted request
+   * - t
+     - ``offline_req[c]`` is seen and accepted.
+   * - t + 1
+     - ``core_drain_req[c]`` rises and the core counts as offline.
+   * - d
+     - ``core_drain_ack[c]`` is seen high, in cycle t + 1 or later.
+   * - d + 1
+     - ``core_flush_req[c]`` rises. ``core_drain_req[c]`` stays high.
+   * - f
+     - ``core_flush_ack[c]`` is seen high, in cycle d + 1 or later.
+   * - f + 1
+     - The core is isolated and ``offline_ack[c]`` rises.
+   * - r
+     - ``offline_req[c]`` is seen low while ``offline_ack[c]`` is high.
+   * - r + 1
+     - The isolation ends. ``core_drain_req[c]`` and ``core_flush_req[c]``
+       fall.
+   * - r + 2
+     - ``offline_ack[c]`` falls and the window closes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Denied request
+   * - t
+     - ``offline_req[c]`` is seen and not accepted.
+   * - t + 1
+     - ``offline_deny[c]`` rises.
+   * - r
+     - ``offline_req[c]`` is seen low.
+   * - r + 1
+     - ``offline_deny[c]`` falls.
+
+Timeouts
+~~~~~~~~
+
+The drain wait begins in cycle t + 1 and the flush wait in cycle d + 1. They
+use the pair's drain and flush timeout classes, with the fields kd ([4:0]) and
+kf ([12:8]) of TIMEOUT as it reads back in cycle t. That is the written copy,
+because a split pair runs no entry that would copy it to the active one, and a
+TIMEOUT write taken in cycle t or later does not change the running request.
+
+A wait that begins in cycle w and sees no ack in cycles w to w + 2^k, where k
+is its field, ends in cycle w + 2^k + 1. In that cycle ``offline_deny[c]``
+rises, ``core_drain_req[c]`` and ``core_flush_req[c]`` fall, and the window
+closes. The core keeps running and no fault is raised. The deny then falls as
+for a request denied at once. An ack seen in cycle w + 2^k is still taken. An
+accepted request is therefore answered, by ``offline_ack[c]`` or
+``offline_deny[c]``, no later than cycle t + 2^kd + 2^kf + 3, and a denied one
+in cycle t + 1.
+
+Isolation
+~~~~~~~~~
+
+From cycle f + 1 to cycle r the core's AWVALID, WVALID and ARVALID are ignored,
+so nothing of it reaches the arbiter or the fabric, and its BREADY and RREADY
+are ignored. AWREADY, WREADY, ARREADY, BVALID and RVALID to the core are low. A
+B or R beat that the fabric returns for the core is taken and dropped, so it
+can't block the partner. Under the core contract there is none, because the
+flush completes every transaction. The core's ``core_irq_o`` follows its own
+``irq_i`` two cycles late, also in fault mode. The partner's port, retire and
+interrupt paths are not affected.
+
+No pair operation touches the core in its window. No entry, exit or fault clear
+can start there, so its retire beats, drain and flush acks and state port are
+used by nothing but its own handshake.
+
+Other requests in the window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While either core of pair p is in its window, a MODE_REQ or FAULT_CLEAR write
+for pair p gets PSLVERR, changes nothing, and counts in CNT_REFUSED. This holds
+for a write whose access phase is in any cycle from t + 1 to the last cycle
+before the window closes, and a FAULT_CLEAR refused this way is counted,
+although other refused clears are not. A write refused for its value or
+strobes is refused as in `Registers`_ and not counted. A MODE_REQ write in the
+acceptance cycle t is taken and the request is denied (see `Acceptance`_). A
+MODE_REQ write in the cycle in which the window closes is taken as usual.
+
+A fatal fault can reach a split pair in the window, for example a write error
+during the post-exit drain or a gate timeout. The pair enters ``CPO_PH_FAULT``
+and holds both cores with ``drain_req`` high as usual, but the offline core
+counts as drained. The fault does not wait for it or flush it, and its
+handshake goes on. The flush completes, ``offline_ack[c]`` rises and the
+release follows the table. If the pair is in ``CPO_PH_FAULT`` in cycle r + 1,
+``core_drain_req[c]`` stays high and only ``core_flush_req[c]`` falls. A drain or
+flush timeout in fault mode ends the request with ``offline_deny[c]``, and
+``core_drain_req[c]`` again stays high. Once the window has closed, a
+FAULT_CLEAR releases both cores as in `Fault and fault clear`_.
+
+A reset ends every window and handshake (see `Reset`_).
+
+Status and counters
+~~~~~~~~~~~~~~~~~~~
+
+STATUS[24] shows the even core of the pair and STATUS[25] the odd core. The
+bit reads 1 in a read whose setup phase is in the core's window, from cycle
+t + 1 to the last cycle before the window closes. CNT_OFFLINE_DENY counts every
+denial, at once or by a timeout. A denial whose ``offline_deny`` rises in cycle
+e is included in a read whose setup phase is in cycle e + 1 or later. Two
+denials in one cycle (both cores of the pair) count two.
 
 Comparator
 ----------
@@ -1291,8 +1465,10 @@ nothing changes, for:
 * a write with PSTRB other than 4'b1111;
 * a setting outside its range, or with any bit set outside its fields;
 * a MODE_REQ value other than 0 or 1;
-* a MODE_REQ write that the pair can't take (queue full or fault mode), which is
-  counted in CNT_REFUSED;
+* a MODE_REQ write that the pair can't take (queue full, fault mode or a core
+  offline), which is counted in CNT_REFUSED;
+* a FAULT_CLEAR write while a core of the pair is offline, which is counted in
+  CNT_REFUSED (see `Offline handshake`_);
 * a FAULT_CLEAR write while the pair is not in ``CPO_PH_FAULT``, in the cycle
   a fault is raised or the cycle after (see `Fault and fault clear`_), or of
   any value other than 1.
@@ -1358,7 +1534,7 @@ Pair block
      - STATUS
      - RO
      - [1:0] mode, [8:4] phase, [12] request queued, [17:16] queued mode, [20]
-       fault record valid
+       fault record valid, [24] even core offline, [25] odd core offline
    * - 0x08
      - SKEW
      - RW shadowed
@@ -1423,7 +1599,8 @@ Pair block
    * - 0x50
      - CNT_REFUSED
      - RO
-     - Refused mode requests.
+     - Refused mode requests, and FAULT_CLEAR writes refused while a core is
+       offline.
    * - 0x54
      - CNT_PROTERR
      - RO
@@ -1432,6 +1609,10 @@ Pair block
      - CNT_SELFTEST
      - RO
      - Self-test injections.
+   * - 0x5C
+     - CNT_OFFLINE_DENY
+     - RO
+     - Denied offline requests.
    * - 0x60
      - FAULT_CAUSE
      - RO
@@ -1473,9 +1654,15 @@ fabric. An AXI transaction cut by a reset can't be completed by either side.
 
 The reset is synchronous. From the first clock edge at which ``rst_n`` is
 sampled low until reset ends, every valid and ready output is low,
-``drain_req`` and ``flush_req`` are low, ``core_st_valid`` is low,
-``core_irq_o`` is 0, and ``fault_o`` is 2'b01. Before that first edge the
-outputs are unknown. No port accepts a transfer while in reset.
+``drain_req`` and ``flush_req`` are low, ``offline_ack`` and ``offline_deny``
+are low, ``core_st_valid`` is low, ``core_irq_o`` is 0, and ``fault_o`` is
+2'b01. Before that first edge the outputs are unknown. No port accepts a
+transfer while in reset, and no offline request is seen.
+
+A reset in an offline window ends it, and every handshake is idle after the
+reset. The offline handshake needs no opening delay, so a request that is high
+in cycle 0 is seen in cycle 0 and answered from cycle 1. It can be accepted
+there, because no MODE_REQ write is taken in cycle 0.
 
 No ready output depends on ``rst_n`` in the same cycle. Each unit opens its
 ports from a flop that reset clears, so every ready output is still low in
@@ -1583,3 +1770,27 @@ Requests that meet
      - It takes effect at the next entry.
    * - Both pairs change mode at once.
      - Independent. Each pair has its own sequencer, gate and fabric port.
+   * - An offline request and a MODE_REQ write for its pair, taken in the same
+       cycle.
+     - The mode request is taken and the offline request is denied.
+   * - A MODE_REQ write in any cycle of an offline window of its pair.
+     - Refused with PSLVERR and counted in CNT_REFUSED. The offline handshake
+       goes on.
+   * - FAULT_CLEAR in an offline window of its pair.
+     - Refused with PSLVERR and counted in CNT_REFUSED. The pair stays in
+       fault mode until a clear taken after the window closes.
+   * - Offline requests of both cores of a pair seen in the same cycle.
+     - The even core's is decided as usual and the odd core's is denied.
+   * - An offline request while the partner is offline, or while the pair is
+       in any phase but ``CPO_PH_SPLIT`` or has a request queued.
+     - Denied at once.
+   * - A fatal fault in an offline window.
+     - The pair enters fault mode and the offline core's handshake goes on. At
+       its release the core stays with ``drain_req`` high.
+   * - A reset in an offline window.
+     - Every handshake is idle after the reset. A request still high in cycle
+       0 starts a new one.
+   * - A TIMEOUT write in an offline window.
+     - The running request keeps the values of its acceptance cycle.
+   * - Offline requests of the two pairs.
+     - Independent.
