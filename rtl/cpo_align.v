@@ -72,6 +72,10 @@ module cpo_align (
     reg [`CPO_BOOT_W-1:0] boot_next;
     reg [`CPO_BOOT_W-1:0] pboot_reg;
     reg [`CPO_BOOT_W-1:0] pboot_next;
+    reg [`CPO_BOOT_W-1:0] op_boot_reg;
+    reg [`CPO_BOOT_W-1:0] op_boot_next;
+    reg [`CPO_BOOT_W-1:0] op_pboot_reg;
+    reg [`CPO_BOOT_W-1:0] op_pboot_next;
 
     // Word counters
     reg [IW-1:0] read_index_reg;
@@ -179,6 +183,8 @@ module cpo_align (
         retry_left_next = retry_left_reg;
         boot_next = boot_reg;
         pboot_next = pboot_reg;
+        op_boot_next = op_boot_reg;
+        op_pboot_next = op_pboot_reg;
         read_index_next = read_index_reg;
         read_open_next = read_open_reg;
         write_index_next = write_index_reg;
@@ -223,6 +229,11 @@ module cpo_align (
                     write_index_next = {IW{1'b0}};
                     mismatch_seen_next = 1'b0;
                     state_next = (align_op == OP_ENTRY) ? STATE_COPY : STATE_BOOT;
+
+                    // Work from the addresses taken so far, so a clear that starts while an
+                    // earlier operation still runs changes nothing under that operation
+                    op_boot_next = boot_next;
+                    op_pboot_next = pboot_next;
                 end
             end
 
@@ -314,7 +325,7 @@ module cpo_align (
                     req_valid_next = {1'b1, (op_reg == OP_CLEAR)};
                     req_write_next = 2'b11;
                     req_addr_next = {2{`CPO_ST_PC_WORD}};
-                    req_wdata_next = {boot_reg, pboot_reg};
+                    req_wdata_next = {op_boot_reg, op_pboot_reg};
                     state_next = STATE_CTRL;
                 end
             end
@@ -378,6 +389,8 @@ module cpo_align (
     always @(posedge clk) begin
         boot_reg <= boot_next;
         pboot_reg <= pboot_next;
+        op_boot_reg <= op_boot_next;
+        op_pboot_reg <= op_pboot_next;
         req_wdata_reg <= req_wdata_next;
         compare_pri_reg <= compare_pri_next;
         compare_chk_reg <= compare_chk_next;

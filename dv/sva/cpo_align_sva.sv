@@ -39,14 +39,21 @@ module cpo_align_sva (
     logic [1:0] outstanding_any;
     logic [`CPO_BOOT_W-1:0] boot_taken;
     logic [`CPO_BOOT_W-1:0] pboot_taken;
+    logic [`CPO_BOOT_W-1:0] boot_for_op;
+    logic [`CPO_BOOT_W-1:0] pboot_for_op;
 
     assign outstanding_any = {outstanding_c != 4'd0, outstanding_p != 4'd0};
 
-    // Keep the boot addresses seen when the exit or clear started
+    // Keep the boot addresses seen when the exit or clear started, and those in force when
+    // the operation itself starts, which a later clear must not change
     always @(posedge clk) begin
         if (boot_take) begin
             boot_taken  <= cfg_boot;
             pboot_taken <= cfg_pboot;
+        end
+        if (align_start && !busy) begin
+            boot_for_op  <= boot_take ? cfg_boot : boot_taken;
+            pboot_for_op <= boot_take ? cfg_pboot : pboot_taken;
         end
     end
 
@@ -55,13 +62,13 @@ module cpo_align_sva (
     assert property (@(posedge clk) disable iff (!rst_n)
         (state == STATE_CTRL) && $past(state == STATE_BOOT) && core_st_valid[1] && core_st_write[1] |->
         (core_st_addr[`CPO_ST_ADDR_W+:`CPO_ST_ADDR_W] == `CPO_ST_PC_WORD) &&
-        (core_st_wdata[`CPO_ST_DATA_W+:`CPO_ST_DATA_W] == boot_taken));
+        (core_st_wdata[`CPO_ST_DATA_W+:`CPO_ST_DATA_W] == boot_for_op));
 
     a_boot_primary :
     assert property (@(posedge clk) disable iff (!rst_n)
         (state == STATE_CTRL) && $past(state == STATE_BOOT) && core_st_valid[0] && core_st_write[0] |->
         (core_st_addr[0+:`CPO_ST_ADDR_W] == `CPO_ST_PC_WORD) &&
-        (core_st_wdata[0+:`CPO_ST_DATA_W] == pboot_taken));
+        (core_st_wdata[0+:`CPO_ST_DATA_W] == pboot_for_op));
 
     // Check operation control
     a_start_when_idle :
@@ -130,6 +137,8 @@ module cpo_align_sva (
     c_recopy :
     cover property (@(posedge clk) disable iff (!rst_n)
         (state == STATE_VERIFY) ##1 (state == STATE_COPY));
+    c_take_while_busy :
+    cover property (@(posedge clk) disable iff (!rst_n) boot_take && busy);
     c_fail :
     cover property (@(posedge clk) disable iff (!rst_n) align_fail);
     c_both_buffers_used :
