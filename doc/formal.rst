@@ -80,6 +80,12 @@ the phase timer (``tmo_count_reg`` takes any value in any cycle), so a timeout
 may end a phase at any time. That only adds behaviour, so a pass still holds
 for the real timer.
 
+The offline requests are tied low in every sequencer task but ``offline``,
+where ``offline_req`` is free for both cores in every cycle, without the
+four-phase rule, and the drain and flush fields of the written TIMEOUT copy are
+at 2^8. Mode requests stay free there too, so a request may meet an offline
+request in any cycle.
+
 The commit proof runs ``cpo_seq`` and ``cpo_ckpt`` together in
 ``cpo_commit_formal``, built with IMG_WORDS = 4. IMAGE_WORDS is any value from
 1 to 4, the skew 1 to 3 cycles, RETRY_LIMIT 0 to 7, and all of them stay fixed
@@ -151,6 +157,16 @@ The four proofs of the requirements map onto the tasks as follows.
        of the run (60 for R = 3, 108 for R = 7). That covers the operation
        ahead of it and its own, each with every rollback that the retry limit
        allows.
+     - as above
+   * - ``offline``
+     - cpo_seq
+     - An accepted offline request is answered, by ``offline_ack`` or
+       ``offline_deny``, no later than 2^kd + 2^kf + 3 cycles after its
+       acceptance cycle (515 at 2^8), where kd and kf are the drain and flush
+       fields. A request that is seen and not accepted is denied in the next
+       cycle. While a core counts as offline no entry, exit or fault clear
+       starts, and ``mode_req_ready`` and ``clear_ready`` are low. Ack and deny
+       are never high together.
      - as above
    * - ``commit``
      - cpo_ckpt, cpo_seq
@@ -369,7 +385,10 @@ to 22. Neither reaches a second checkpoint. ``commit_words_deep`` runs every
 size to depth 26, which still ends before a second commit (not reached by
 step 25).
 
-The sequencer tasks are full proofs and have no depth.
+The sequencer tasks are full proofs and have no depth. ``offline`` is a
+4-induction, like ``phase_time``, and reuses that task's invariants. The bound
+of 2^kd + 2^kf + 3 is tight for its invariants: with 2^kd + 2^kf + 2 the
+induction step fails.
 
 Results
 -------
@@ -389,6 +408,15 @@ takes the boot addresses when an exit or a fault clear starts and returns the ch
 to idle after a fault. Every task passed again: ``commit_words`` in 314 s, ``lines`` in
 254 s, ``commit_words_4`` in 159 s, ``reads`` in 89 s, ``writes`` in 68 s, ``commit`` in
 47 s, ``reset`` in 40 s, ``phase_count`` in 37 s and ``phase_time`` in 2 s.
+
+After the offline handshake was added to the sequencer, its tasks and those of
+``commit.sby``, which also run ``cpo_seq``, were run again with ``make formal
+FORMAL_JOBS=3`` restricted to them, on a shared host. All six passed:
+``commit_words`` in 148 s, ``commit_words_4`` in 109 s, ``commit`` in 27 s,
+``phase_count`` in 27 s, ``phase_time`` in 1 s and ``offline`` in 1 s. The
+commit proof leaves the new inputs of ``cpo_seq`` unconnected, so it passed with
+the offline requests free. The gate's tasks were not run again, because no
+unit they read changed.
 
 The word tasks are the ones closest to their limit. Under a load average near
 50, in an earlier run, ``commit_words`` took 525 s at depth 21 with all four
@@ -457,6 +485,12 @@ image sizes in one task, and ``lines`` took 480 s.
      - full proof (4-induction)
      - 1 s
      - 1 s
+     - pass
+   * - ``offline``
+     - smtbmc Yices
+     - full proof (4-induction)
+     - 1 s
+     - not recorded
      - pass
 
 On the RTL before the restore fix, the word check passed to depth 21 in

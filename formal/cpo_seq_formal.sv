@@ -6,7 +6,8 @@ module cpo_seq_formal #(
     parameter int TMO_LOG = `CPO_TMO_LOG_MIN,
     parameter int RETRY_MAX = 7,
     parameter bit CHECK_PHASE_TIME = 1'b1,
-    parameter bit CHECK_PHASE_COUNT = 1'b1
+    parameter bit CHECK_PHASE_COUNT = 1'b1,
+    parameter bit CHECK_OFFLINE = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,6 +34,7 @@ module cpo_seq_formal #(
     input logic [`CPO_CAUSE_W-1:0] log_fault_cause,
     input logic log_replaying,
     input logic [`CPO_RETRY_W-1:0] retry_limit,
+    input logic [1:0] offline_req,
     input logic pick
 );
 
@@ -74,6 +76,11 @@ module cpo_seq_formal #(
     wire fault_event;
     wire [`CPO_CAUSE_W-1:0] fault_cause;
     wire [31:0] fault_detail;
+    wire [1:0] offline_ack;
+    wire [1:0] offline_deny;
+    wire [1:0] offline_isolate;
+    wire [1:0] st_offline;
+    wire [1:0] ev_offline_deny;
     logic retry_exceeded;
 
     cpo_seq dut (
@@ -85,6 +92,7 @@ module cpo_seq_formal #(
         .fault_clear(fault_clear),
         .clear_ready(clear_ready),
         .cfg_tmo_log({4{TMO_LOG[`CPO_TMO_LOG_W-1:0]}}),
+        .cfg_tmo_written({2{TMO_LOG[`CPO_TMO_LOG_W-1:0]}}),
         .cfg_load(cfg_load),
         .core_drain_ack(core_drain_ack),
         .core_flush_ack(core_flush_ack),
@@ -92,6 +100,10 @@ module cpo_seq_formal #(
         .drain_req_c(drain_req_c),
         .flush_req_p(flush_req_p),
         .flush_req_c(flush_req_c),
+        .offline_req(CHECK_OFFLINE ? offline_req : 2'b00),
+        .offline_ack(offline_ack),
+        .offline_deny(offline_deny),
+        .offline_isolate(offline_isolate),
         .lock_active(lock_active),
         .rep_record(rep_record),
         .chk_direct(chk_direct),
@@ -126,6 +138,8 @@ module cpo_seq_formal #(
         .st_phase(st_phase),
         .st_queued(st_queued),
         .st_queued_mode(st_queued_mode),
+        .st_offline(st_offline),
+        .ev_offline_deny(ev_offline_deny),
         .ev_ckpt(ev_ckpt),
         .ev_rollback(ev_rollback),
         .ev_entry(ev_entry),
@@ -274,7 +288,7 @@ module cpo_seq_formal #(
     end
 
     always @(*) begin
-        if (CHECK_PHASE_TIME && settled && rst_n) begin
+        if ((CHECK_PHASE_TIME || CHECK_OFFLINE) && settled && rst_n) begin
             assert (dut.tmo_mask_reg == (1 << TMO_LOG));
             assert (dut.tmo_count_reg <= (1 << TMO_LOG));
             assert (st_phase <= `CPO_PH_FC_RELEASE);
@@ -308,6 +322,71 @@ module cpo_seq_formal #(
     // The request ends in its mode or in fault after a bounded number of phases
     always @(*) begin
         if (CHECK_PHASE_COUNT && started && rst_n && track_valid) assert (track_steps <= STEPS_MAX);
+    end
+
+    // Follow one accepted offline request until its ack or deny
+    localparam int OFFLINE_LIMIT = (1 << TMO_LOG);
+    localparam int OFFLINE_BOUND = 2 * OFFLINE_LIMIT + 3;
+    localparam int OFFLINE_AGE_W = $clog2(OFFLINE_BOUND + 2);
+
+    logic offline_pending;
+    logic offline_track_core;
+    logic [OFFLINE_AGE_W-1:0] offline_age;
+    logic [1:0] offline_refuse_q;
+    wire offline_answered = offline_ack[offline_track_core] || offline_deny[offline_track_core];
+    wire offline_waiting = offline_pending && !offline_answered;
+    wire offline_in_wait = (dut.offline_state_reg == dut.OFFLINE_DRAIN) ||
+        (dut.offline_state_reg == dut.OFFLINE_FLUSH);
+
+    always @(posedge clk) begin
+        offline_refuse_q <= dut.offline_refuse;
+        if (!rst_n) begin
+            offline_pending <= 1'b0;
+            offline_track_core <= 1'b0;
+            offline_age <= '0;
+        end else if (!offline_pending || offline_answered) begin
+            offline_pending <= |dut.offline_accept;
+            offline_track_core <= dut.offline_accept[1];
+            offline_age <= 1;
+        end else if (offline_age <= OFFLINE_BOUND) begin
+            offline_age <= offline_age + 1'b1;
+        end
+    end
+
+    always @(*) begin
+        if (CHECK_OFFLINE && settled && rst_n) begin
+            // An accepted request is answered within both waits and three cycles
+            if (offline_waiting) assert (offline_age < OFFLINE_BOUND);
+
+            // A refused request is denied in the next cycle
+            assert ((offline_refuse_q & ~offline_deny) == 2'b00);
+
+            // No mode change starts while a core counts as offline
+            if (st_offline != 2'b00) begin
+                assert (!dut.start_entry && !dut.start_exit && !dut.clear_start);
+                assert (!mode_req_ready && !clear_ready);
+            end
+
+            // Invariants that make the proof inductive
+            assert (dut.offline_state_reg <= dut.OFFLINE_RELEASE);
+            assert ((offline_ack & offline_deny) == 2'b00);
+            if (dut.offline_busy) begin
+                assert ((st_phase == `CPO_PH_SPLIT) || (st_phase == `CPO_PH_FAULT));
+                assert (!dut.queued_reg && !dut.cmp_enable_reg && !dut.exit_active_reg);
+            end
+            if (offline_in_wait) begin
+                assert (dut.offline_mask_reg == OFFLINE_LIMIT);
+                assert (dut.offline_count_reg <= OFFLINE_LIMIT);
+                assert (dut.offline_flush_log_reg == TMO_LOG);
+                assert (((offline_ack | offline_deny) & dut.offline_core_bit) == 2'b00);
+            end
+            if (offline_waiting) begin
+                assert (offline_in_wait && (dut.offline_core_reg == offline_track_core));
+                if (dut.offline_state_reg == dut.OFFLINE_DRAIN)
+                    assert (offline_age == dut.offline_count_reg + 1'b1);
+                else assert (offline_age <= OFFLINE_LIMIT + 2 + dut.offline_count_reg);
+            end
+        end
     end
 
 endmodule

@@ -122,6 +122,7 @@ module cpo_pair #(
     input wire [`CPO_RETRY_W-1:0] cfg_retry_limit,
     input wire [`CPO_IMG_W-1:0] cfg_img_words,
     input wire [4*`CPO_TMO_LOG_W-1:0] cfg_tmo_log,
+    input wire [2*`CPO_TMO_LOG_W-1:0] cfg_tmo_written,
     input wire [`CPO_TMO_LOG_W-1:0] cfg_idle_log,
     input wire [`CPO_BOOT_W-1:0] cfg_boot,
     input wire [`CPO_BOOT_W-1:0] cfg_pboot,
@@ -139,6 +140,7 @@ module cpo_pair #(
     output wire [`CPO_PH_W-1:0] st_phase,
     output wire st_queued,
     output wire [`CPO_MODE_W-1:0] st_queued_mode,
+    output wire [1:0] st_offline,
 
     // Events and fault records
     output wire ev_ckpt,
@@ -147,6 +149,7 @@ module cpo_pair #(
     output wire ev_exit,
     output wire ev_proterr,
     output wire ev_selftest,
+    output wire [1:0] ev_offline_deny,
     output wire fault_event,
     output wire [`CPO_CAUSE_W-1:0] fault_cause,
     output wire [31:0] fault_detail,
@@ -167,6 +170,7 @@ module cpo_pair #(
     wire cmp_enable;
     wire gate_discard;
     wire chk_outstanding;
+    wire [1:0] offline_isolate;
 
     // Delayed primary outputs and checker outputs
     wire pri_awvalid;
@@ -370,12 +374,14 @@ module cpo_pair #(
         .fault_clear(fault_clear),
         .clear_ready(clear_ready),
         .cfg_tmo_log(cfg_tmo_log),
+        .cfg_tmo_written(cfg_tmo_written),
         .cfg_load(cfg_load),
         .core_drain_ack(core_drain_ack),
         .core_flush_ack(core_flush_ack),
         .offline_req(offline_req),
         .offline_ack(offline_ack),
         .offline_deny(offline_deny),
+        .offline_isolate(offline_isolate),
         .drain_req_p(drain_req_p),
         .drain_req_c(drain_req_c),
         .flush_req_p(flush_req_p),
@@ -416,6 +422,8 @@ module cpo_pair #(
         .st_phase(st_phase),
         .st_queued(st_queued),
         .st_queued_mode(st_queued_mode),
+        .st_offline(st_offline),
+        .ev_offline_deny(ev_offline_deny),
         .ev_ckpt(ev_ckpt),
         .ev_rollback(ev_rollback),
         .ev_entry(ev_entry),
@@ -523,6 +531,7 @@ module cpo_pair #(
         .drain_req_c(drain_req_c),
         .flush_req_p(flush_req_p),
         .flush_req_c(flush_req_c),
+        .offline_isolate(offline_isolate),
         .chk_outstanding(chk_outstanding),
         .pri_awvalid(pri_awvalid),
         .pri_aw(pri_aw),

@@ -28,6 +28,7 @@ module cpo_regs (
     output wire [2*`CPO_RETRY_W-1:0] cfg_retry_limit,
     output wire [2*`CPO_IMG_W-1:0] cfg_img_words,
     output wire [2*4*`CPO_TMO_LOG_W-1:0] cfg_tmo_log,
+    output wire [2*2*`CPO_TMO_LOG_W-1:0] cfg_tmo_written,
     output wire [2*`CPO_TMO_LOG_W-1:0] cfg_idle_log,
     output wire [2*`CPO_BOOT_W-1:0] cfg_boot,
     output wire [2*`CPO_BOOT_W-1:0] cfg_pboot,
@@ -45,6 +46,7 @@ module cpo_regs (
     input wire [2*`CPO_PH_W-1:0] st_phase,
     input wire [1:0] st_queued,
     input wire [2*`CPO_MODE_W-1:0] st_queued_mode,
+    input wire [2*2-1:0] st_offline,
 
     // Events and fault records
     input wire [1:0] ev_ckpt,
@@ -53,6 +55,7 @@ module cpo_regs (
     input wire [1:0] ev_exit,
     input wire [1:0] ev_proterr,
     input wire [1:0] ev_selftest,
+    input wire [2*2-1:0] ev_offline_deny,
     input wire [1:0] fault_event,
     input wire [2*`CPO_CAUSE_W-1:0] fault_cause,
     input wire [2*32-1:0] fault_detail,
@@ -285,6 +288,7 @@ module cpo_regs (
             reg [DATA_W-1:0] refused_count_reg;
             reg [DATA_W-1:0] proterr_count_reg;
             reg [DATA_W-1:0] selftest_count_reg;
+            reg [DATA_W-1:0] offline_deny_count_reg;
             reg fault_valid_reg;
             reg [`CPO_CAUSE_W-1:0] fault_cause_reg;
             reg [DATA_W-1:0] fault_detail_reg;
@@ -335,6 +339,8 @@ module cpo_regs (
                         read_data[STATUS_QUEUED_MODE_LSB+:`CPO_MODE_W] =
                             st_queued_mode[pair*`CPO_MODE_W+:`CPO_MODE_W];
                         read_data[STATUS_FAULT_BIT] = fault_valid_reg;
+                        read_data[`CPO_STATUS_OFFLINE_EVEN_BIT] = st_offline[2*pair];
+                        read_data[`CPO_STATUS_OFFLINE_ODD_BIT] = st_offline[2*pair+1];
                     end
                     `CPO_REG_SKEW: begin
                         read_data[`CPO_SKEW_W-1:0] = skew_written_reg;
@@ -390,6 +396,7 @@ module cpo_regs (
                     `CPO_REG_CNT_REFUSED: read_data = refused_count_reg;
                     `CPO_REG_CNT_PROTERR: read_data = proterr_count_reg;
                     `CPO_REG_CNT_SELFTEST: read_data = selftest_count_reg;
+                    `CPO_REG_CNT_OFFLINE_DENY: read_data = offline_deny_count_reg;
                     `CPO_REG_FAULT_CAUSE: begin
                         read_data[`CPO_CAUSE_W-1:0] = fault_cause_reg;
                         read_data[FAULT_VALID_BIT]  = fault_valid_reg;
@@ -499,6 +506,7 @@ module cpo_regs (
                     refused_count_reg <= {DATA_W{1'b0}};
                     proterr_count_reg <= {DATA_W{1'b0}};
                     selftest_count_reg <= {DATA_W{1'b0}};
+                    offline_deny_count_reg <= {DATA_W{1'b0}};
                 end else begin
                     if (ev_ckpt[pair]) begin
                         ckpt_count_reg <= ckpt_count_reg + 1'b1;
@@ -512,7 +520,8 @@ module cpo_regs (
                     if (ev_exit[pair]) begin
                         exit_count_reg <= exit_count_reg + 1'b1;
                     end
-                    if (mode_refuse) begin
+                    // A clear refused while a core is offline counts, unlike other refused clears
+                    if (mode_refuse || (clear_write && (|st_offline[2*pair+:2]))) begin
                         refused_count_reg <= refused_count_reg + 1'b1;
                     end
                     if (ev_proterr[pair]) begin
@@ -521,6 +530,9 @@ module cpo_regs (
                     if (ev_selftest[pair]) begin
                         selftest_count_reg <= selftest_count_reg + 1'b1;
                     end
+                    offline_deny_count_reg <= offline_deny_count_reg +
+                        {{(DATA_W - 2) {1'b0}}, ev_offline_deny[2*pair] & ev_offline_deny[2*pair+1],
+                         ev_offline_deny[2*pair] ^ ev_offline_deny[2*pair+1]};
                 end
             end
 
@@ -570,6 +582,9 @@ module cpo_regs (
             assign cfg_retry_limit[pair*`CPO_RETRY_W+:`CPO_RETRY_W] = retry_active_reg;
             assign cfg_img_words[pair*`CPO_IMG_W+:`CPO_IMG_W] = img_active_reg;
             assign cfg_tmo_log[pair*4*`CPO_TMO_LOG_W+:4*`CPO_TMO_LOG_W] = tmo_active_reg;
+            assign cfg_tmo_written[pair*2*`CPO_TMO_LOG_W+:2*`CPO_TMO_LOG_W] = {
+                tmo_flush, tmo_drain
+            };
             assign cfg_idle_log[pair*`CPO_TMO_LOG_W+:`CPO_TMO_LOG_W] = idle_active_reg;
             assign cfg_boot[pair*`CPO_BOOT_W+:`CPO_BOOT_W] = boot_reg;
             assign cfg_pboot[pair*`CPO_BOOT_W+:`CPO_BOOT_W] = pboot_reg;

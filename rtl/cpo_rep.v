@@ -111,6 +111,7 @@ module cpo_rep #(
     input wire drain_req_c,
     input wire flush_req_p,
     input wire flush_req_c,
+    input wire [1:0] offline_isolate,
     output wire chk_outstanding,
 
     // Delayed primary outputs
@@ -165,6 +166,11 @@ module cpo_rep #(
     wire [2*B_W-1:0] slice_b;
     wire [1:0] slice_rvalid;
     wire [2*R_W-1:0] slice_r;
+    wire [1:0] port_awready;
+    wire [1:0] port_wready;
+    wire [1:0] port_arready;
+    wire [1:0] port_bvalid;
+    wire [1:0] port_rvalid;
 
     // Checker port
     wire checker_sunk;
@@ -235,6 +241,7 @@ module cpo_rep #(
     generate
         for (core = 0; core < 2; core = core + 1) begin : g_core
             wire sunk;
+            wire blocked;
             wire aw_m_valid;
             wire [A_W-1:0] aw_m_data;
             wire w_m_valid;
@@ -245,6 +252,7 @@ module cpo_rep #(
             wire r_s_ready;
 
             assign sunk = (core == 1) & checker_sunk;
+            assign blocked = sunk | offline_isolate[core];
 
             // Pack the core's requests
             assign core_aw[core*A_W+:A_W] = {
@@ -278,11 +286,11 @@ module cpo_rep #(
             ) u_aw_slice (
                 .clk(clk),
                 .rst_n(rst_n),
-                .s_valid(s_axi_awvalid[core] & ~sunk),
+                .s_valid(s_axi_awvalid[core] & ~blocked),
                 .s_ready(slice_awready[core]),
                 .s_data(core_aw[core*A_W+:A_W]),
                 .m_valid(aw_m_valid),
-                .m_ready(m_axi_awready[core] & ~sunk),
+                .m_ready(m_axi_awready[core] & ~blocked),
                 .m_data(aw_m_data)
             );
 
@@ -291,11 +299,11 @@ module cpo_rep #(
             ) u_w_slice (
                 .clk(clk),
                 .rst_n(rst_n),
-                .s_valid(s_axi_wvalid[core] & ~sunk),
+                .s_valid(s_axi_wvalid[core] & ~blocked),
                 .s_ready(slice_wready[core]),
                 .s_data(core_w[core*WD_W+:WD_W]),
                 .m_valid(w_m_valid),
-                .m_ready(m_axi_wready[core] & ~sunk),
+                .m_ready(m_axi_wready[core] & ~blocked),
                 .m_data(w_m_data)
             );
 
@@ -304,11 +312,11 @@ module cpo_rep #(
             ) u_ar_slice (
                 .clk(clk),
                 .rst_n(rst_n),
-                .s_valid(s_axi_arvalid[core] & ~sunk),
+                .s_valid(s_axi_arvalid[core] & ~blocked),
                 .s_ready(slice_arready[core]),
                 .s_data(core_ar[core*A_W+:A_W]),
                 .m_valid(ar_m_valid),
-                .m_ready(m_axi_arready[core] & ~sunk),
+                .m_ready(m_axi_arready[core] & ~blocked),
                 .m_data(ar_m_data)
             );
 
@@ -317,11 +325,11 @@ module cpo_rep #(
             ) u_b_slice (
                 .clk(clk),
                 .rst_n(rst_n),
-                .s_valid(m_axi_bvalid[core] & ~sunk),
+                .s_valid(m_axi_bvalid[core] & ~blocked),
                 .s_ready(b_s_ready),
                 .s_data({m_axi_bid[core*ID_W+:ID_W], m_axi_bresp[core*`CPO_RESP_W+:`CPO_RESP_W]}),
                 .m_valid(slice_bvalid[core]),
-                .m_ready(s_axi_bready[core] & ~sunk),
+                .m_ready(s_axi_bready[core] & ~blocked),
                 .m_data(slice_b[core*B_W+:B_W])
             );
 
@@ -330,7 +338,7 @@ module cpo_rep #(
             ) u_r_slice (
                 .clk(clk),
                 .rst_n(rst_n),
-                .s_valid(m_axi_rvalid[core] & ~sunk),
+                .s_valid(m_axi_rvalid[core] & ~blocked),
                 .s_ready(r_s_ready),
                 .s_data({
                     m_axi_rid[core*ID_W+:ID_W],
@@ -339,16 +347,18 @@ module cpo_rep #(
                     m_axi_rlast[core]
                 }),
                 .m_valid(slice_rvalid[core]),
-                .m_ready(s_axi_rready[core] & ~sunk),
+                .m_ready(s_axi_rready[core] & ~blocked),
                 .m_data(slice_r[core*R_W+:R_W])
             );
 
-            // Keep a sunk checker off the mux
-            assign m_axi_awvalid[core] = aw_m_valid & ~sunk;
-            assign m_axi_wvalid[core] = w_m_valid & ~sunk;
-            assign m_axi_arvalid[core] = ar_m_valid & ~sunk;
-            assign m_axi_bready[core] = b_s_ready & ~sunk;
-            assign m_axi_rready[core] = r_s_ready & ~sunk;
+            // Keep a sunk checker and an isolated core off the mux
+            // An isolated core takes and drops any response, so a stray one can't block the
+            // partner's B or R path.
+            assign m_axi_awvalid[core] = aw_m_valid & ~blocked;
+            assign m_axi_wvalid[core] = w_m_valid & ~blocked;
+            assign m_axi_arvalid[core] = ar_m_valid & ~blocked;
+            assign m_axi_bready[core] = offline_isolate[core] | (b_s_ready & ~sunk);
+            assign m_axi_rready[core] = offline_isolate[core] | (r_s_ready & ~sunk);
 
             assign {
                 m_axi_awid[core*ID_W+:ID_W],
@@ -378,13 +388,20 @@ module cpo_rep #(
         end
     endgenerate
 
+    // Present nothing to an isolated core
+    assign port_awready = slice_awready & ~offline_isolate;
+    assign port_wready = slice_wready & ~offline_isolate;
+    assign port_arready = slice_arready & ~offline_isolate;
+    assign port_bvalid = slice_bvalid & ~offline_isolate;
+    assign port_rvalid = slice_rvalid & ~offline_isolate;
+
     // Drive the primary from its slices
-    assign s_axi_awready[0] = slice_awready[0];
-    assign s_axi_wready[0] = slice_wready[0];
-    assign s_axi_arready[0] = slice_arready[0];
-    assign s_axi_bvalid[0] = slice_bvalid[0];
+    assign s_axi_awready[0] = port_awready[0];
+    assign s_axi_wready[0] = port_wready[0];
+    assign s_axi_arready[0] = port_arready[0];
+    assign s_axi_bvalid[0] = port_bvalid[0];
     assign {s_axi_bid[0+:ID_W], s_axi_bresp[0+:`CPO_RESP_W]} = slice_b[0+:B_W];
-    assign s_axi_rvalid[0] = slice_rvalid[0];
+    assign s_axi_rvalid[0] = port_rvalid[0];
     assign {
         s_axi_rid[0+:ID_W],
         s_axi_rdata[0+:`CPO_DATA_W],
@@ -550,13 +567,13 @@ module cpo_rep #(
     assign checker_rresp = chk_cut ? `CPO_RESP_OKAY : line_rresp;
     assign checker_rlast = chk_cut ? resp_rlast : line_rlast;
 
-    assign s_axi_awready[1] = checker_sunk ? checker_awready : slice_awready[1];
-    assign s_axi_wready[1] = checker_sunk ? checker_wready : slice_wready[1];
-    assign s_axi_arready[1] = checker_sunk ? checker_arready : slice_arready[1];
-    assign s_axi_bvalid[1] = checker_sunk ? checker_bvalid : slice_bvalid[1];
+    assign s_axi_awready[1] = checker_sunk ? checker_awready : port_awready[1];
+    assign s_axi_wready[1] = checker_sunk ? checker_wready : port_wready[1];
+    assign s_axi_arready[1] = checker_sunk ? checker_arready : port_arready[1];
+    assign s_axi_bvalid[1] = checker_sunk ? checker_bvalid : port_bvalid[1];
     assign {s_axi_bid[ID_W+:ID_W], s_axi_bresp[`CPO_RESP_W+:`CPO_RESP_W]} =
         checker_sunk ? {checker_bid, checker_bresp} : slice_b[B_W+:B_W];
-    assign s_axi_rvalid[1] = checker_sunk ? checker_rvalid : slice_rvalid[1];
+    assign s_axi_rvalid[1] = checker_sunk ? checker_rvalid : port_rvalid[1];
     assign {
         s_axi_rid[ID_W+:ID_W],
         s_axi_rdata[`CPO_DATA_W+:`CPO_DATA_W],
@@ -589,7 +606,11 @@ module cpo_rep #(
     assign primary_irq = irq_freeze ? frozen_irq_reg : irq_sync[0+:IRQ_W];
     assign checker_irq = checker_control_from_line ? line_irq
         : (lock_active | irq_freeze) ? primary_irq : irq_sync[IRQ_W+:IRQ_W];
-    assign core_irq = {checker_irq, primary_irq};
+    // An isolated core keeps its own levels, even while a fault freezes the pair's
+    assign core_irq = {
+        offline_isolate[1] ? irq_sync[IRQ_W+:IRQ_W] : checker_irq,
+        offline_isolate[0] ? irq_sync[0+:IRQ_W] : primary_irq
+    };
 
     // Offer the checker's outputs as they appear
     assign chk_awvalid = s_axi_awvalid[1];

@@ -15,6 +15,7 @@ module cpo_seq (
 
     // Settings
     input wire [4*`CPO_TMO_LOG_W-1:0] cfg_tmo_log,
+    input wire [2*`CPO_TMO_LOG_W-1:0] cfg_tmo_written,
     output wire cfg_load,
 
     // Core handshakes
@@ -29,6 +30,7 @@ module cpo_seq (
     input  wire [1:0] offline_req,
     output wire [1:0] offline_ack,
     output wire [1:0] offline_deny,
+    output wire [1:0] offline_isolate,
 
     // Replicator, comparator and gate controls
     output wire lock_active,
@@ -75,6 +77,8 @@ module cpo_seq (
     output wire [`CPO_PH_W-1:0] st_phase,
     output wire st_queued,
     output wire [`CPO_MODE_W-1:0] st_queued_mode,
+    output wire [1:0] st_offline,
+    output wire [1:0] ev_offline_deny,
     output wire ev_ckpt,
     output wire ev_rollback,
     output wire ev_entry,
@@ -89,6 +93,11 @@ module cpo_seq (
     localparam [1:0] ALIGN_CLEAR = 2'd2;
     localparam TMO_COUNT_W = `CPO_TMO_LOG_MAX + 1;
     localparam DETAIL_W = 32;
+    localparam [2:0] OFFLINE_IDLE = 3'd0;
+    localparam [2:0] OFFLINE_DRAIN = 3'd1;
+    localparam [2:0] OFFLINE_FLUSH = 3'd2;
+    localparam [2:0] OFFLINE_HOLD = 3'd3;
+    localparam [2:0] OFFLINE_RELEASE = 3'd4;
 
     // Phase, mode and request queue
     reg [`CPO_PH_W-1:0] phase_reg;
@@ -103,6 +112,36 @@ module cpo_seq (
     reg exit_active_next;
     reg gate_wait_reg;
     reg gate_wait_next;
+
+    // Offline handshake, one core of the pair at a time
+    reg [2:0] offline_state_reg;
+    reg [2:0] offline_state_next;
+    reg offline_core_reg;
+    reg offline_core_next;
+    reg [TMO_COUNT_W-1:0] offline_count_reg;
+    reg [TMO_COUNT_W-1:0] offline_count_next;
+    reg [TMO_COUNT_W-1:0] offline_mask_reg;
+    reg [TMO_COUNT_W-1:0] offline_mask_next;
+    reg [`CPO_TMO_LOG_W-1:0] offline_flush_log_reg;
+    reg [`CPO_TMO_LOG_W-1:0] offline_flush_log_next;
+    reg [1:0] offline_ack_reg;
+    reg [1:0] offline_ack_next;
+    reg [1:0] offline_deny_reg;
+    reg [1:0] offline_timeout;
+    reg [1:0] ev_offline_deny_reg;
+    reg [1:0] drain_out_reg;
+    reg [1:0] flush_out_reg;
+    wire offline_busy;
+    wire offline_pair_ok;
+    wire offline_expired;
+    wire [1:0] offline_window;
+    wire [1:0] offline_seen;
+    wire [1:0] offline_accept;
+    wire [1:0] offline_refuse;
+    wire [1:0] offline_deny_next;
+    wire [1:0] offline_core_bit;
+    wire [1:0] offline_drain_next;
+    wire [1:0] offline_flush_next;
 
     // Core and replicator controls
     reg drain_req_p_reg;
@@ -225,16 +264,6 @@ module cpo_seq (
     assign both_drained  = &core_drain_ack;
     assign both_flushed  = &core_flush_ack;
 
-    // Deny every offline request until the handshake is built
-    reg [1:0] offline_deny_reg;
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            offline_deny_reg <= 2'b00;
-        end else begin
-            offline_deny_reg <= offline_req;
-        end
-    end
-
     // Open the request port one cycle after reset
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -244,8 +273,9 @@ module cpo_seq (
         end
     end
 
-    // Accept requests unless one waits or the pair is in fault
-    assign mode_req_ready = open_reg && !queued_reg && (mode_reg != `CPO_MODE_FAULT);
+    // Accept requests unless one waits, the pair is in fault or a core is offline
+    assign mode_req_ready = open_reg && !queued_reg && (mode_reg != `CPO_MODE_FAULT) &&
+        !offline_busy;
     assign request_take = mode_req_valid && mode_req_ready;
     assign request_pending = queued_reg || request_take;
     assign request_mode = queued_reg ? queued_mode_reg : mode_req_mode;
@@ -326,7 +356,8 @@ module cpo_seq (
 
     // Refuse a clear in the cycle a fault is raised and the next, because the record takes
     // the fault only with fault_event. A clear taken then would drop the new fault unseen.
-    assign clear_ready = (phase_reg == `CPO_PH_FAULT) && !fault_now && !fault_event_reg;
+    assign clear_ready = (phase_reg == `CPO_PH_FAULT) && !fault_now && !fault_event_reg &&
+        !offline_busy;
 
     // Detect rollback triggers
     assign state_mismatch = (phase_reg == `CPO_PH_CK_COMPARE) && ckpt_done && !ckpt_match;
@@ -642,6 +673,87 @@ module cpo_seq (
         end
     end
 
+    // Decide offline requests
+    // Both cores seen at once go to the even core, and a mode request taken in the same cycle
+    // wins. The handshake needs no open delay, because it waits on nothing after reset.
+    assign offline_busy = (offline_state_reg != OFFLINE_IDLE);
+    assign offline_core_bit = offline_core_reg ? 2'b10 : 2'b01;
+    assign offline_window = offline_busy ? offline_core_bit : 2'b00;
+    assign offline_seen = offline_req & ~offline_ack_reg & ~offline_deny_reg & ~offline_window;
+    assign offline_pair_ok = (phase_reg == `CPO_PH_SPLIT) && !queued_reg && !request_take &&
+        !offline_busy;
+    assign offline_accept = {offline_seen[1] && !offline_seen[0], offline_seen[0]} &
+        {2{offline_pair_ok}};
+    assign offline_refuse = offline_seen & ~offline_accept;
+    assign offline_expired = |(offline_count_reg & offline_mask_reg);
+
+    // Drain, flush and isolate the offline core
+    always @* begin
+        offline_state_next = offline_state_reg;
+        offline_core_next = offline_core_reg;
+        offline_count_next = offline_count_reg + 1'b1;
+        offline_mask_next = offline_mask_reg;
+        offline_flush_log_next = offline_flush_log_reg;
+        offline_ack_next = offline_ack_reg;
+        offline_timeout = 2'b00;
+        case (offline_state_reg)
+            OFFLINE_IDLE: begin
+                offline_count_next = {TMO_COUNT_W{1'b0}};
+                if (|offline_accept) begin
+                    // Take the written timeouts, because a split pair has no entry to load them
+                    offline_state_next = OFFLINE_DRAIN;
+                    offline_core_next = offline_accept[1];
+                    offline_mask_next = {{(TMO_COUNT_W - 1) {1'b0}}, 1'b1} <<
+                        cfg_tmo_written[0+:`CPO_TMO_LOG_W];
+                    offline_flush_log_next = cfg_tmo_written[`CPO_TMO_LOG_W+:`CPO_TMO_LOG_W];
+                end
+            end
+
+            OFFLINE_DRAIN: begin
+                if (core_drain_ack[offline_core_reg]) begin
+                    offline_state_next = OFFLINE_FLUSH;
+                    offline_count_next = {TMO_COUNT_W{1'b0}};
+                    offline_mask_next = {{(TMO_COUNT_W - 1) {1'b0}}, 1'b1} << offline_flush_log_reg;
+                end else if (offline_expired) begin
+                    offline_state_next = OFFLINE_IDLE;
+                    offline_timeout = offline_core_bit;
+                end
+            end
+
+            OFFLINE_FLUSH: begin
+                if (core_flush_ack[offline_core_reg]) begin
+                    offline_state_next = OFFLINE_HOLD;
+                    offline_ack_next   = offline_ack_reg | offline_core_bit;
+                end else if (offline_expired) begin
+                    offline_state_next = OFFLINE_IDLE;
+                    offline_timeout = offline_core_bit;
+                end
+            end
+
+            OFFLINE_HOLD: begin
+                offline_count_next = offline_count_reg;
+                if (!offline_req[offline_core_reg]) begin
+                    offline_state_next = OFFLINE_RELEASE;
+                end
+            end
+
+            default: begin
+                offline_state_next = OFFLINE_IDLE;
+                offline_ack_next   = offline_ack_reg & ~offline_core_bit;
+            end
+        endcase
+    end
+
+    // Hold a deny until its request falls
+    assign offline_deny_next = (offline_deny_reg & offline_req) | offline_refuse | offline_timeout;
+
+    // Add the offline core's drain and flush to the pair's own
+    assign offline_drain_next = ((offline_state_next == OFFLINE_DRAIN) ||
+        (offline_state_next == OFFLINE_FLUSH) || (offline_state_next == OFFLINE_HOLD)) ?
+        (offline_core_next ? 2'b10 : 2'b01) : 2'b00;
+    assign offline_flush_next = ((offline_state_next == OFFLINE_FLUSH) ||
+        (offline_state_next == OFFLINE_HOLD)) ? (offline_core_next ? 2'b10 : 2'b01) : 2'b00;
+
     // Start the transfer unit once its previous operation has ended
     always @* begin
         align_start_next   = 1'b0;
@@ -707,6 +819,16 @@ module cpo_seq (
             fault_detail_reg <= {DETAIL_W{1'b0}};
             tmo_count_reg <= {TMO_COUNT_W{1'b0}};
             tmo_mask_reg <= {TMO_COUNT_W{1'b0}};
+            offline_state_reg <= OFFLINE_IDLE;
+            offline_core_reg <= 1'b0;
+            offline_count_reg <= {TMO_COUNT_W{1'b0}};
+            offline_mask_reg <= {TMO_COUNT_W{1'b0}};
+            offline_flush_log_reg <= `CPO_TMO_LOG_MIN;
+            offline_ack_reg <= 2'b00;
+            offline_deny_reg <= 2'b00;
+            ev_offline_deny_reg <= 2'b00;
+            drain_out_reg <= 2'b00;
+            flush_out_reg <= 2'b00;
         end else begin
             phase_reg <= phase_next;
             mode_reg <= mode_next;
@@ -748,13 +870,23 @@ module cpo_seq (
             fault_detail_reg <= fault_detail_next;
             tmo_count_reg <= tmo_count_next;
             tmo_mask_reg <= {{(TMO_COUNT_W - 1) {1'b0}}, 1'b1} << tmo_log;
+            offline_state_reg <= offline_state_next;
+            offline_core_reg <= offline_core_next;
+            offline_count_reg <= offline_count_next;
+            offline_mask_reg <= offline_mask_next;
+            offline_flush_log_reg <= offline_flush_log_next;
+            offline_ack_reg <= offline_ack_next;
+            offline_deny_reg <= offline_deny_next;
+            ev_offline_deny_reg <= offline_deny_next & ~offline_deny_reg;
+            drain_out_reg <= {drain_req_c_next, drain_req_p_next} | offline_drain_next;
+            flush_out_reg <= {flush_req_c_next, flush_req_p_next} | offline_flush_next;
         end
     end
 
-    assign drain_req_p = drain_req_p_reg;
-    assign drain_req_c = drain_req_c_reg;
-    assign flush_req_p = flush_req_p_reg;
-    assign flush_req_c = flush_req_c_reg;
+    assign drain_req_p = drain_out_reg[0];
+    assign drain_req_c = drain_out_reg[1];
+    assign flush_req_p = flush_out_reg[0];
+    assign flush_req_c = flush_out_reg[1];
     assign lock_active = lock_active_reg;
     assign rep_record = rep_record_reg;
     assign chk_direct = chk_direct_reg;
@@ -781,7 +913,10 @@ module cpo_seq (
     assign fault_event = fault_event_reg;
     assign fault_cause = fault_cause_reg;
     assign fault_detail = fault_detail_reg;
-    assign offline_ack = 2'b00;
+    assign offline_ack = offline_ack_reg;
     assign offline_deny = offline_deny_reg;
+    assign offline_isolate = (offline_state_reg == OFFLINE_HOLD) ? offline_core_bit : 2'b00;
+    assign st_offline = offline_window;
+    assign ev_offline_deny = ev_offline_deny_reg;
 
 endmodule

@@ -138,6 +138,7 @@ module cpo_top #(
     wire [2*`CPO_RETRY_W-1:0] cfg_retry_limit;
     wire [2*`CPO_IMG_W-1:0] cfg_img_words;
     wire [2*4*`CPO_TMO_LOG_W-1:0] cfg_tmo_log;
+    wire [2*2*`CPO_TMO_LOG_W-1:0] cfg_tmo_written;
     wire [2*`CPO_TMO_LOG_W-1:0] cfg_idle_log;
     wire [2*`CPO_BOOT_W-1:0] cfg_boot;
     wire [2*`CPO_BOOT_W-1:0] cfg_pboot;
@@ -153,6 +154,8 @@ module cpo_top #(
     wire [2*`CPO_PH_W-1:0] st_phase;
     wire [1:0] st_queued;
     wire [2*`CPO_MODE_W-1:0] st_queued_mode;
+    wire [3:0] st_offline;
+    wire [3:0] ev_offline_deny;
     wire [1:0] ev_ckpt;
     wire [1:0] ev_rollback;
     wire [1:0] ev_entry;
@@ -197,6 +200,7 @@ module cpo_top #(
         .cfg_retry_limit(cfg_retry_limit),
         .cfg_img_words(cfg_img_words),
         .cfg_tmo_log(cfg_tmo_log),
+        .cfg_tmo_written(cfg_tmo_written),
         .cfg_idle_log(cfg_idle_log),
         .cfg_boot(cfg_boot),
         .cfg_pboot(cfg_pboot),
@@ -210,6 +214,8 @@ module cpo_top #(
         .st_phase(st_phase),
         .st_queued(st_queued),
         .st_queued_mode(st_queued_mode),
+        .st_offline(st_offline),
+        .ev_offline_deny(ev_offline_deny),
         .ev_ckpt(ev_ckpt),
         .ev_rollback(ev_rollback),
         .ev_entry(ev_entry),
@@ -332,6 +338,7 @@ module cpo_top #(
                 .cfg_retry_limit(cfg_retry_limit[p*`CPO_RETRY_W+:`CPO_RETRY_W]),
                 .cfg_img_words(cfg_img_words[p*`CPO_IMG_W+:`CPO_IMG_W]),
                 .cfg_tmo_log(cfg_tmo_log[p*4*`CPO_TMO_LOG_W+:4*`CPO_TMO_LOG_W]),
+                .cfg_tmo_written(cfg_tmo_written[p*2*`CPO_TMO_LOG_W+:2*`CPO_TMO_LOG_W]),
                 .cfg_idle_log(cfg_idle_log[p*`CPO_TMO_LOG_W+:`CPO_TMO_LOG_W]),
                 .cfg_boot(cfg_boot[p*`CPO_BOOT_W+:`CPO_BOOT_W]),
                 .cfg_pboot(cfg_pboot[p*`CPO_BOOT_W+:`CPO_BOOT_W]),
@@ -345,12 +352,14 @@ module cpo_top #(
                 .st_phase(st_phase[p*`CPO_PH_W+:`CPO_PH_W]),
                 .st_queued(st_queued[p]),
                 .st_queued_mode(st_queued_mode[p*`CPO_MODE_W+:`CPO_MODE_W]),
+                .st_offline(st_offline[2*p+:2]),
                 .ev_ckpt(ev_ckpt[p]),
                 .ev_rollback(ev_rollback[p]),
                 .ev_entry(ev_entry[p]),
                 .ev_exit(ev_exit[p]),
                 .ev_proterr(ev_proterr[p]),
                 .ev_selftest(ev_selftest[p]),
+                .ev_offline_deny(ev_offline_deny[2*p+:2]),
                 .fault_event(fault_event[p]),
                 .fault_cause(fault_cause[p*`CPO_CAUSE_W+:`CPO_CAUSE_W]),
                 .fault_detail(fault_detail[p*32+:32]),

@@ -26,6 +26,9 @@ module cpo_regs_sva (
     input logic [1:0] fault_clear,
     input logic [1:0] clear_ready,
     input logic [2*`CPO_MODE_W-1:0] st_mode,
+    input logic [3:0] st_offline,
+    input logic [3:0] ev_offline_deny,
+    input logic [2*32-1:0] offline_deny_count,
     input logic [1:0] fault_event,
     input logic [1:0] fault_o,
     input logic [1:0] fault_valid
@@ -76,9 +79,32 @@ module cpo_regs_sva (
         localparam logic [`CPO_APB_ADDR_W-1:0] CLEAR_ADDR =
             `CPO_PAIR_BASE + pair * `CPO_PAIR_STRIDE + `CPO_REG_FAULT_CLEAR;
 
+        localparam logic [`CPO_APB_ADDR_W-1:0] MODE_ADDR =
+            `CPO_PAIR_BASE + pair * `CPO_PAIR_STRIDE + `CPO_REG_MODE_REQ;
+
         logic clear_access;
+        logic mode_access;
+        logic offline_any;
 
         assign clear_access = access && s_apb_pready && s_apb_pwrite && (s_apb_paddr == CLEAR_ADDR);
+        assign mode_access = access && s_apb_pready && s_apb_pwrite && (s_apb_paddr == MODE_ADDR);
+        assign offline_any = (st_offline[2*pair+:2] != 2'b00);
+
+        // Refuse mode requests and clears while a core of the pair is offline
+        a_offline_mode_refused :
+        assert property (mode_access && offline_any |-> s_apb_pslverr && !mode_req_valid[pair]);
+
+        a_offline_clear_refused :
+        assert property (clear_access && offline_any |-> s_apb_pslverr && !fault_clear[pair]);
+
+        // Count every denial, two in one cycle included
+        a_offline_deny_count :
+        assert property (1'b1 |=> offline_deny_count[pair*32+:32] ==
+            $past(offline_deny_count[pair*32+:32]) + 32'($past(ev_offline_deny[2*pair])) +
+            32'($past(ev_offline_deny[2*pair+1])));
+
+        c_offline_refused :
+        cover property ((mode_access || clear_access) && offline_any);
 
         // Check the request and clear pulses
         a_mode_req_in_access :
@@ -196,6 +222,9 @@ bind cpo_regs cpo_regs_sva u_regs_sva (
     .fault_clear(fault_clear),
     .clear_ready(clear_ready),
     .st_mode(st_mode),
+    .st_offline(st_offline),
+    .ev_offline_deny(ev_offline_deny),
+    .offline_deny_count({g_pair[1].offline_deny_count_reg, g_pair[0].offline_deny_count_reg}),
     .fault_event(fault_event),
     .fault_o(fault_o),
     .fault_valid(fault_valid)

@@ -33,6 +33,10 @@ module cpo_rep_sva #(
     input logic [1:0] m_axi_arready,
     input logic [1:0] m_axi_bvalid,
     input logic [1:0] m_axi_rvalid,
+    input logic [1:0] offline_isolate,
+    input logic [1:0] s_axi_awready,
+    input logic [1:0] s_axi_wready,
+    input logic [1:0] s_axi_arready,
     input logic [1:0] s_axi_bvalid,
     input logic [1:0] s_axi_bready,
     input logic [1:0] s_axi_rvalid,
@@ -116,11 +120,9 @@ module cpo_rep_sva #(
 
     // Freeze and release interrupt levels
     a_primary_frozen :
-    assert property (@(posedge clk) disable iff (!rst_n) irq_freeze && $past(
-        irq_freeze
-    ) |-> $stable(
-        core_irq[0+:IRQ_W]
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        irq_freeze && $past(irq_freeze) && !offline_isolate[0] && !$past(offline_isolate[0])
+        |-> $stable(core_irq[0+:IRQ_W]));
 
     a_primary_live :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -128,8 +130,32 @@ module cpo_rep_sva #(
 
     a_checker_follows_frozen_primary :
     assert property (@(posedge clk) disable iff (!rst_n)
-        irq_freeze && (!lock_active || chk_direct)
+        irq_freeze && (!lock_active || chk_direct) && (offline_isolate == 2'b00)
         |-> core_irq[IRQ_W+:IRQ_W] == core_irq[0+:IRQ_W]);
+
+    // Cut an isolated core off the arbiter and present nothing to it
+    for (genvar core = 0; core < 2; core++) begin : g_isolated
+        a_isolated_off_mux :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            offline_isolate[core] |-> !m_axi_awvalid[core] && !m_axi_wvalid[core] &&
+            !m_axi_arvalid[core]);
+
+        a_isolated_quiet :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            offline_isolate[core] |-> !s_axi_awready[core] && !s_axi_wready[core] &&
+            !s_axi_arready[core] && !s_axi_bvalid[core] && !s_axi_rvalid[core]);
+
+        a_isolated_own_irq :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            offline_isolate[core] |-> core_irq[core*IRQ_W+:IRQ_W] == irq_sync[core*IRQ_W+:IRQ_W]);
+
+        c_isolated :
+        cover property (@(posedge clk) disable iff (!rst_n) offline_isolate[core]);
+    end
+
+    a_isolated_split_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        offline_isolate != 2'b00 |-> !lock_active && !chk_cut && (offline_isolate != 2'b11));
 
     a_split_checker_live :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -177,6 +203,10 @@ bind cpo_rep cpo_rep_sva #(
     .m_axi_arready(m_axi_arready),
     .m_axi_bvalid(m_axi_bvalid),
     .m_axi_rvalid(m_axi_rvalid),
+    .offline_isolate(offline_isolate),
+    .s_axi_awready(s_axi_awready),
+    .s_axi_wready(s_axi_wready),
+    .s_axi_arready(s_axi_arready),
     .s_axi_bvalid(s_axi_bvalid),
     .s_axi_bready(s_axi_bready),
     .s_axi_rvalid(s_axi_rvalid),

@@ -18,6 +18,13 @@ module cpo_seq_sva (
     input logic drain_req_c,
     input logic flush_req_p,
     input logic flush_req_c,
+    input logic [1:0] offline_req,
+    input logic [1:0] offline_ack,
+    input logic [1:0] offline_deny,
+    input logic [1:0] offline_isolate,
+    input logic [1:0] st_offline,
+    input logic [1:0] ev_offline_deny,
+    input logic offline_release,
     input logic lock_active,
     input logic rep_record,
     input logic chk_direct,
@@ -85,7 +92,8 @@ module cpo_seq_sva (
     assert property (disable iff (1'b0) !rst_n |=> !mode_req_ready);
 
     a_ready_rule :
-    assert property ($past(rst_n) |-> mode_req_ready == (!st_queued && (st_mode != `CPO_MODE_FAULT)));
+    assert property ($past(rst_n) |-> mode_req_ready ==
+        (!st_queued && (st_mode != `CPO_MODE_FAULT) && (st_offline == 2'b00)));
 
     a_busy_request_queued :
     assert property (
@@ -128,14 +136,62 @@ module cpo_seq_sva (
     a_flush_under_drain_c :
     assert property (flush_req_c && chk_direct |-> drain_req_c);
 
+    // An offline flush may also end in a timeout, with the deny
     a_flush_held_p :
-    assert property (flush_req_p && !core_flush_ack[0] |=> flush_req_p);
+    assert property (flush_req_p && !core_flush_ack[0] |=> flush_req_p || offline_deny[0]);
 
     a_flush_held_c :
-    assert property (flush_req_c && chk_direct && !core_flush_ack[1] |=> flush_req_c);
+    assert property (flush_req_c && chk_direct && !core_flush_ack[1] |=> flush_req_c ||
+        offline_deny[1]);
 
     a_freeze_while_drained :
-    assert property (drain_req_p || (chk_direct && drain_req_c) |-> irq_freeze);
+    assert property ((drain_req_p && !st_offline[0]) || (chk_direct && drain_req_c && !st_offline[1])
+        |-> irq_freeze);
+
+    // Check the offline handshakes
+    for (genvar core = 0; core < 2; core++) begin : g_offline
+        a_offline_answer_one :
+        assert property (!(offline_ack[core] && offline_deny[core]));
+
+        a_offline_drained :
+        assert property (st_offline[core] && !offline_release |->
+            ((core == 0) ? drain_req_p : drain_req_c));
+
+        a_offline_ack_flushed :
+        assert property (offline_ack[core] && !offline_release |->
+            st_offline[core] && offline_isolate[core] &&
+            ((core == 0) ? flush_req_p : flush_req_c));
+
+        a_offline_ack_rise :
+        assert property ($rose(offline_ack[core]) |-> $past(core_flush_ack[core]));
+
+        a_offline_deny_held :
+        assert property (offline_deny[core] && offline_req[core] |=> offline_deny[core]);
+
+        a_offline_deny_event :
+        assert property (ev_offline_deny[core] == $rose(offline_deny[core]));
+
+        a_offline_deny_ends_window :
+        assert property ($rose(offline_deny[core]) |-> !st_offline[core]);
+
+        c_offline_ack :
+        cover property ($rose(offline_ack[core]));
+        c_offline_timeout :
+        cover property ($rose(offline_deny[core]) && $past(st_offline[core]));
+    end
+
+    a_offline_one_core :
+    assert property (st_offline != 2'b11);
+
+    a_offline_split_only :
+    assert property (st_offline != 2'b00 |-> !lock_active && !st_queued &&
+        ((st_phase == `CPO_PH_SPLIT) || (st_phase == `CPO_PH_FAULT)));
+
+    a_offline_no_clear :
+    assert property (st_offline != 2'b00 |-> !clear_ready && !fault_clear);
+
+    c_offline_fault :
+    cover property (fault_event && (st_offline != 2'b00));
 
     // Check control invariants
     a_compare_only_locked :
@@ -310,6 +366,13 @@ bind cpo_seq cpo_seq_sva u_seq_sva (
     .drain_req_c(drain_req_c),
     .flush_req_p(flush_req_p),
     .flush_req_c(flush_req_c),
+    .offline_req(offline_req),
+    .offline_ack(offline_ack),
+    .offline_deny(offline_deny),
+    .offline_isolate(offline_isolate),
+    .st_offline(st_offline),
+    .ev_offline_deny(ev_offline_deny),
+    .offline_release(offline_state_reg == OFFLINE_RELEASE),
     .lock_active(lock_active),
     .rep_record(rep_record),
     .chk_direct(chk_direct),
