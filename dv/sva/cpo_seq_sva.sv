@@ -136,13 +136,15 @@ module cpo_seq_sva (
     a_flush_under_drain_c :
     assert property (flush_req_c && chk_direct |-> drain_req_c);
 
-    // An offline flush may also end in a timeout, with the deny
+    // An offline flush may also end in a timeout, with the deny. The acks of an isolated core
+    // are ignored, because the core is reset under test.
     a_flush_held_p :
-    assert property (flush_req_p && !core_flush_ack[0] |=> flush_req_p || offline_deny[0]);
+    assert property (flush_req_p && !core_flush_ack[0] && !offline_isolate[0]
+        |=> flush_req_p || offline_deny[0]);
 
     a_flush_held_c :
-    assert property (flush_req_c && chk_direct && !core_flush_ack[1] |=> flush_req_c ||
-        offline_deny[1]);
+    assert property (flush_req_c && chk_direct && !core_flush_ack[1] && !offline_isolate[1]
+        |=> flush_req_c || offline_deny[1]);
 
     a_freeze_while_drained :
     assert property ((drain_req_p && !st_offline[0]) || (chk_direct && drain_req_c && !st_offline[1])
