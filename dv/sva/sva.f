@@ -14,6 +14,7 @@ dv/sva/cpo_gate_read_sva.sv
 dv/sva/cpo_gate_reserve_sva.sv
 dv/sva/cpo_gate_sva.sv
 dv/sva/cpo_log_sva.sv
+dv/sva/cpo_offline_sva.sv
 dv/sva/cpo_pick_lowest_sva.sv
 dv/sva/cpo_regs_sva.sv
 dv/sva/cpo_rep_sva.sv

@@ -122,6 +122,11 @@ module tb_core (
   reg early_offer;
   reg [3:0] dev_slots;
 
+  // Reset and scan of this core alone, as a logic BIST controller runs them while it is offline
+  reg core_reset;
+  reg scramble;
+  reg [63:0] scramble_state;
+
   // One exclusive read and write, started by a test while the core is quiet
   integer excl_step;
   reg excl_done;
@@ -450,6 +455,51 @@ module tb_core (
     $display("[%0d] core%0d: rob %0d sb %0d writes %0d reads %0d queued writes %0d/%0d/%0d ar %b drain %b/%b flush %b/%b halted %b",
              cycle, core_index, rob_count, sb_count, ow_count, ord_count, wq_alloc, wq_aw, wq_w,
              ar_pending, draining, drain_done, flushing, flush_done, halted());
+  endtask
+
+  // Dirty write-back lines and issued device reads, for tests that start from them
+  function automatic integer dirty_count;
+    integer entry;
+    begin
+      dirty_count = 0;
+      for (entry = 0; entry < DIRTY_LINES; entry = entry + 1)
+        if (dirty_valid[entry]) dirty_count = dirty_count + 1;
+    end
+  endfunction
+
+  function automatic device_read_waiting;
+    integer entry;
+    begin
+      device_read_waiting = 1'b0;
+      for (entry = 0; entry < MAX_READS; entry = entry + 1)
+        if (ord_valid[entry] && ord_dev[entry]) device_read_waiting = 1'b1;
+    end
+  endfunction
+
+  // Drive pseudo-random requests, readies and acks, as scan shifting would
+  task automatic scramble_outputs;
+    begin
+      scramble_state = xorshift64(scramble_state ^ (64'd1 + core_index));
+      m_axi_awvalid <= scramble_state[0];
+      m_axi_awid <= scramble_state[13:8];
+      m_axi_awaddr <= scramble_state[63:24];
+      m_axi_awlen <= scramble_state[23:16];
+      m_axi_awlock <= scramble_state[14];
+      m_axi_awcache <= scramble_state[27:24];
+      m_axi_wvalid <= scramble_state[1];
+      m_axi_wdata <= {scramble_state, ~scramble_state};
+      m_axi_wstrb <= scramble_state[47:32];
+      m_axi_wlast <= scramble_state[2];
+      m_axi_arvalid <= scramble_state[3];
+      m_axi_arid <= scramble_state[21:16];
+      m_axi_araddr <= scramble_state[55:16];
+      m_axi_arlen <= scramble_state[31:24];
+      m_axi_arcache <= scramble_state[35:32];
+      m_axi_bready <= scramble_state[4];
+      m_axi_rready <= scramble_state[5];
+      drain_ack <= scramble_state[6];
+      flush_ack <= scramble_state[7];
+    end
   endtask
 
   function automatic halted;
@@ -1345,6 +1395,9 @@ module tb_core (
     st_stall = 1'b0;
     early_offer = 1'b0;
     dev_slots = 4'hF;
+    core_reset = 1'b0;
+    scramble = 1'b0;
+    scramble_state = 64'd0;
     excl_done = 1'b0;
     excl_rresp = 2'b00;
     excl_bresp = 2'b00;
@@ -1409,6 +1462,18 @@ module tb_core (
       flush_ack <= 1'b0;
       st_rvalid <= 1'b0;
       st_rdata <= 64'd0;
+    end else if (core_reset) begin
+      // A reset of the core alone also ends a disturbed state, so every check runs again
+      reset_model();
+      disturbed = 1'b0;
+      if (m_axi_awready || m_axi_wready || m_axi_arready || m_axi_bvalid || m_axi_rvalid)
+        model_error("the block offered a transfer to a core held in its own reset");
+      present_outputs(1'b0, 1'b0, 1'b0);
+      drain_ack <= 1'b0;
+      flush_ack <= 1'b0;
+      st_rvalid <= 1'b0;
+      st_rdata <= 64'd0;
+      if (scramble) scramble_outputs();
     end else begin
       aw_fire = m_axi_awvalid && m_axi_awready;
       w_fire = m_axi_wvalid && m_axi_wready;
@@ -1614,6 +1679,7 @@ module tb_core (
       flush_ack <= flush_done || flush_pulse;
       st_rvalid <= st_pipe_valid[st_latency-1] && !hang_state;
       st_rdata <= st_pipe_data[st_latency-1];
+      if (scramble) scramble_outputs();
     end
   end
 

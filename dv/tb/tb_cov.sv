@@ -21,6 +21,9 @@ module tb_cov (
     input wire [2*`CPO_RESP_W-1:0] m_axi_bresp,
     input wire [3:0] s_axi_awready,
     input wire [3:0] s_axi_awvalid,
+    input wire [3:0] offline_req,
+    input wire [3:0] offline_ack,
+    input wire [3:0] offline_deny,
     input wire [1:0] fault_o
 );
 
@@ -117,6 +120,25 @@ module tb_cov (
   cover property (@(posedge clk) rst_n && fault_o == `CPO_FAULT_FATAL);
   cover property (@(posedge clk) rst_n && m_axi_bvalid[0] && m_axi_bresp[1]);
   cover property (@(posedge clk) rst_n && s_axi_awvalid[0] && !s_axi_awready[0]);
+
+  // Offline handshake: each core offline, a core of each pair offline at once, a denial, and a
+  // release that leaves the core drained in fault mode
+  c_offline_core0 :
+  cover property (@(posedge clk) rst_n && offline_ack[0]);
+  c_offline_core1 :
+  cover property (@(posedge clk) rst_n && offline_ack[1]);
+  c_offline_core2 :
+  cover property (@(posedge clk) rst_n && offline_ack[2]);
+  c_offline_core3 :
+  cover property (@(posedge clk) rst_n && offline_ack[3]);
+  c_offline_both_pairs :
+  cover property (@(posedge clk) rst_n && (offline_ack[0] || offline_ack[1]) &&
+                  (offline_ack[2] || offline_ack[3]));
+  c_offline_denied :
+  cover property (@(posedge clk) rst_n && offline_deny != 4'd0);
+  c_offline_release_held :
+  cover property (@(posedge clk) rst_n && (offline_ack & ~offline_req & core_drain_req &
+                                           ~core_flush_req) != 4'd0);
 
   // Corner cases of each pair
   tb_cov_pair pair0 (

@@ -634,3 +634,112 @@ task automatic fabric_timing(input integer pair, input [9:0] ready, input intege
     default: pair_slot[1].mem.configure(seed + 64'd77, ready, min_latency, max_latency, 1'b1, 10'd100);
   endcase
 endtask
+
+// Offline requester: raise and drop a request from the requester's flop. Each call returns in
+// the second half of a cycle, and the flop takes the new level at the next edge.
+task automatic offline_raise(input integer core);
+  begin
+    @(negedge clk);
+    while (offline_ack[core] || offline_deny[core]) @(negedge clk);
+    offline_want[core] = 1'b1;
+  end
+endtask
+
+task automatic offline_drop(input integer core);
+  begin
+    @(negedge clk);
+    offline_want[core] = 1'b0;
+  end
+endtask
+
+// Wait for the answer: 1 for ack, 2 for deny
+task automatic offline_wait(input integer core, input integer limit, output integer answer);
+  reg [63:0] start;
+  reg [8*128-1:0] text;
+  begin
+    start = cycle;
+    answer = 0;
+    while (answer == 0) begin
+      @(negedge clk);
+      if (offline_ack[core]) answer = 1;
+      else if (offline_deny[core]) answer = 2;
+      else if (cycle - start > limit) begin
+        $sformat(text, "core %0d got no answer to its offline request in %0d cycles", core, limit);
+        fail(text);
+      end
+    end
+
+    // Return once the monitor has recorded the answer's cycle
+    @(negedge clk);
+  end
+endtask
+
+// Drop the request and wait until the window has closed
+task automatic offline_release(input integer core);
+  begin
+    offline_drop(core);
+    while (offline_ack[core] || offline_deny[core] || offline_req[core]) @(negedge clk);
+  end
+endtask
+
+// Expected outcome (0 any, 1 ack, 2 deny at once, 3 deny by a timeout)
+task automatic offline_expect_outcome(input integer core, input [1:0] outcome);
+  offline_expect[core*2+:2] = outcome;
+endtask
+
+// The TIMEOUT fields that the monitors expect of a pair's requests
+task automatic offline_timeouts(input integer pair, input [31:0] timeout);
+  integer core;
+  begin
+    for (core = pair * 2; core < pair * 2 + 2; core = core + 1) begin
+      offline_drain_log[core*5+:5] = timeout[4:0];
+      offline_flush_log[core*5+:5] = timeout[12:8];
+    end
+  end
+endtask
+
+// Hold or release the reset of one core model, and scan it
+task automatic core_reset_hold(input integer core, input hold);
+  case (core)
+    0: core_slot[0].core.core_reset = hold;
+    1: core_slot[1].core.core_reset = hold;
+    2: core_slot[2].core.core_reset = hold;
+    default: core_slot[3].core.core_reset = hold;
+  endcase
+endtask
+
+task automatic core_scramble(input integer core, input on);
+  case (core)
+    0: core_slot[0].core.scramble = on;
+    1: core_slot[1].core.scramble = on;
+    2: core_slot[2].core.scramble = on;
+    default: core_slot[3].core.scramble = on;
+  endcase
+endtask
+
+function automatic [63:0] core_boot_pc(input integer core);
+  case (core)
+    0: core_boot_pc = core_slot[0].core.boot_image[`TB_W_PC];
+    1: core_boot_pc = core_slot[1].core.boot_image[`TB_W_PC];
+    2: core_boot_pc = core_slot[2].core.boot_image[`TB_W_PC];
+    default: core_boot_pc = core_slot[3].core.boot_image[`TB_W_PC];
+  endcase
+endfunction
+
+function automatic integer core_dirty(input integer core);
+  case (core)
+    0: core_dirty = core_slot[0].core.dirty_count();
+    1: core_dirty = core_slot[1].core.dirty_count();
+    2: core_dirty = core_slot[2].core.dirty_count();
+    default: core_dirty = core_slot[3].core.dirty_count();
+  endcase
+endfunction
+
+function automatic core_device_read(input integer core);
+  case (core)
+    0: core_device_read = core_slot[0].core.device_read_waiting();
+    1: core_device_read = core_slot[1].core.device_read_waiting();
+    2: core_device_read = core_slot[2].core.device_read_waiting();
+    default: core_device_read = core_slot[3].core.device_read_waiting();
+  endcase
+endfunction

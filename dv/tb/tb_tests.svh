@@ -129,7 +129,8 @@ function automatic [39:0] reset_entry(input integer entry);
     22: reset_entry = {`CPO_REG_FAULT_COUNT, 32'd0};
     23: reset_entry = {`CPO_REG_FAULT_CLEAR, 32'd0};
     24: reset_entry = {`CPO_REG_MISMATCH_TIME, 32'd0};
-    default: reset_entry = {`CPO_REG_MISMATCH_LANE, 32'd0};
+    25: reset_entry = {`CPO_REG_MISMATCH_LANE, 32'd0};
+    default: reset_entry = {`CPO_REG_CNT_OFFLINE_DENY, 32'd0};
   endcase
 endfunction
 
@@ -137,7 +138,7 @@ endfunction
 function automatic [43:0] refused_entry(input integer entry);
   case (entry)
     0: refused_entry = {8'h34, 4'hF, 32'd1};
-    1: refused_entry = {8'h5C, 4'hF, 32'd1};
+    1: refused_entry = {`CPO_REG_CNT_OFFLINE_DENY, 4'hF, 32'd5};
     2: refused_entry = {`CPO_REG_STATUS, 4'hF, 32'd1};
     3: refused_entry = {`CPO_REG_CNT_CKPT, 4'hF, 32'd5};
     4: refused_entry = {`CPO_REG_CNT_ROLLBACK, 4'hF, 32'd5};
@@ -233,7 +234,7 @@ task automatic test_reset_regs;
 
     // The table sizes live in variables, so that the loops stay loops in the compiled model
     note("checking the reset values of both pair blocks");
-    entries = 26;
+    entries = 27;
     for (pair = 0; pair < 2; pair = pair + 1)
       for (entry = 0; entry < entries; entry = entry + 1) begin
         setting = reset_entry(entry);
@@ -923,6 +924,7 @@ endtask
 `include "tb_tests_device.svh"
 `include "tb_tests_faultpath.svh"
 `include "tb_tests_faultread.svh"
+`include "tb_tests_offline.svh"
 
 task automatic run_base_test(output reg found);
   integer argument;

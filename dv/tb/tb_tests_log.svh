@@ -1005,7 +1005,12 @@ function automatic [8*40-1:0] log_hdr_name(input integer entry);
     150: log_hdr_name = "CPO_LANE_DRAIN_ACK";
     151: log_hdr_name = "CPO_LANE_FLUSH_ACK";
     152: log_hdr_name = "CPO_LANE_RETIRE";
-    default: log_hdr_name = "CPO_LANE_SELFTEST";
+    153: log_hdr_name = "CPO_LANE_SELFTEST";
+    154: log_hdr_name = "CPO_REG_CNT_OFFLINE_DENY";
+    155: log_hdr_name = "CPO_STATUS_OFFLINE_EVEN_SHIFT";
+    156: log_hdr_name = "CPO_STATUS_OFFLINE_EVEN_MASK";
+    157: log_hdr_name = "CPO_STATUS_OFFLINE_ODD_SHIFT";
+    default: log_hdr_name = "CPO_STATUS_OFFLINE_ODD_MASK";
   endcase
 endfunction
 
@@ -1164,7 +1169,12 @@ function automatic [31:0] log_hdr_value(input integer entry);
     150: log_hdr_value = 32'h00000008;
     151: log_hdr_value = 32'h00000009;
     152: log_hdr_value = 32'h0000000A;
-    default: log_hdr_value = 32'h0000000B;
+    153: log_hdr_value = 32'h0000000B;
+    154: log_hdr_value = 32'h0000005C;
+    155: log_hdr_value = 32'h00000018;
+    156: log_hdr_value = 32'h01000000;
+    157: log_hdr_value = 32'h00000019;
+    default: log_hdr_value = 32'h02000000;
   endcase
 endfunction
 
@@ -1197,7 +1207,8 @@ function automatic [41:0] log_pair_register(input integer entry);
     22: log_pair_register = {8'h68, 32'd0, 2'd0};
     23: log_pair_register = {8'h6C, 32'd0, 2'd2};
     24: log_pair_register = {8'h70, 32'd0, 2'd0};
-    default: log_pair_register = {8'h74, 32'd0, 2'd0};
+    25: log_pair_register = {8'h74, 32'd0, 2'd0};
+    default: log_pair_register = {8'h5C, 32'd0, 2'd0};
   endcase
 endfunction
 
@@ -1287,8 +1298,7 @@ function automatic [39:0] log_good_setting(input integer entry);
 endfunction
 
 function automatic log_pair_mapped(input [7:0] offset);
-  log_pair_mapped = offset[1:0] == 2'd0 && (offset <= 8'h30 || (offset >= 8'h40 && offset <= 8'h74 &&
-                                                                   offset != 8'h5C));
+  log_pair_mapped = offset[1:0] == 2'd0 && (offset <= 8'h30 || (offset >= 8'h40 && offset <= 8'h74));
 endfunction
 
 // Every register: reset values, access, refusals, shadowing and boot addresses
@@ -1322,7 +1332,7 @@ task automatic test_regs_all;
     reg_refused(12'h00C, 32'h1, 4'hF);
 
     note("reset values of every pair register");
-    entries = 26;
+    entries = 27;
     for (pair = 0; pair < 2; pair = pair + 1)
       for (entry = 0; entry < entries; entry = entry + 1) begin
         register = log_pair_register(entry);
@@ -1518,7 +1528,7 @@ function automatic [31:0] log_hdr(input [8*40-1:0] name);
   integer entry;
   begin
     log_hdr = 32'hDEAD_BEEF;
-    for (entry = 0; entry < 154; entry = entry + 1)
+    for (entry = 0; entry < 159; entry = entry + 1)
       if (log_hdr_name(entry) == name) log_hdr = log_header[entry];
   end
 endfunction
@@ -1549,7 +1559,7 @@ task automatic test_regs_header;
     if (!$value$plusargs("HEADER=%s", path)) path = "sw/include/cpo_regs.h";
     file = $fopen(path, "r");
     if (file == 0) fail("the register header can't be opened");
-    entries = 154;
+    entries = 159;
     found = 160'd0;
     lines = 0;
     matched = 0;
@@ -1678,6 +1688,21 @@ task automatic test_regs_header;
     apb_command(1'b1, base + offset, data + (1 << log_hdr("CPO_TIMEOUT_FLUSH_SHIFT")), 4'hF,
                 `TB_APB_REFUSED, 1'b0, 32'd0, 32'd0);
     reg_write(base + offset, log_hdr("CPO_TIMEOUT_RESET"));
+
+    note("the offline bits of STATUS and CNT_OFFLINE_DENY, by the header's offsets and masks");
+    reg_expect(base + log_hdr("CPO_REG_CNT_OFFLINE_DENY"), 32'd0, 32'hFFFF_FFFF);
+    offline_take(1);
+    reg_read(base + log_hdr("CPO_REG_STATUS"), data);
+    if (((data & log_hdr("CPO_STATUS_OFFLINE_ODD_MASK")) >> log_hdr("CPO_STATUS_OFFLINE_ODD_SHIFT")) != 1 ||
+        ((data & log_hdr("CPO_STATUS_OFFLINE_EVEN_MASK")) >> log_hdr("CPO_STATUS_OFFLINE_EVEN_SHIFT")) != 0)
+      tb_error("the STATUS offline bits do not show core 1 alone offline");
+    offline_denied(0);
+    reg_expect(base + log_hdr("CPO_REG_CNT_OFFLINE_DENY"), 32'd1, 32'hFFFF_FFFF);
+    offline_release(1);
+    offline_expect_outcome(1, 2'd0);
+    reg_read(base + log_hdr("CPO_REG_STATUS"), data);
+    if ((data & (log_hdr("CPO_STATUS_OFFLINE_ODD_MASK") | log_hdr("CPO_STATUS_OFFLINE_EVEN_MASK"))) != 0)
+      tb_error("a STATUS offline bit is still set after the release");
 
     note("STATUS and MODE_REQ fields in lock, by the header's shifts and masks");
     setup_boot(0);

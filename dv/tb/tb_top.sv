@@ -80,6 +80,25 @@ module tb_top;
   reg [4*`CPO_IRQ_W-1:0] irq_i;
   wire [4*`CPO_IRQ_W-1:0] core_irq_o;
 
+  // Offline handshake
+  wire [3:0] offline_req;
+  wire [3:0] offline_ack;
+  wire [3:0] offline_deny;
+  reg [3:0] offline_want;
+  reg [3:0] offline_check;
+  reg [2*4-1:0] offline_expect;
+  reg [5*4-1:0] offline_drain_log;
+  reg [5*4-1:0] offline_flush_log;
+  reg [3:0] offline_hold;
+  wire [63:0] offline_seen_at[0:3];
+  wire [63:0] offline_drain_at[0:3];
+  wire [63:0] offline_flush_at[0:3];
+  wire [63:0] offline_ack_at[0:3];
+  wire [63:0] offline_deny_at[0:3];
+  wire [63:0] offline_drop_at[0:3];
+  wire [2:0] offline_state[0:3];
+  wire [3:0] offline_timed_out;
+
   // Fabric ports
   wire [2*`CPO_FID_W-1:0] m_axi_awid;
   wire [2*`CPO_ADDR_W-1:0] m_axi_awaddr;
@@ -198,6 +217,40 @@ module tb_top;
           .st_rvalid(core_st_rvalid[c]),
           .st_rdata(core_st_rdata[c*`CPO_ST_DATA_W+:`CPO_ST_DATA_W]),
           .irq(core_irq_o[c*`CPO_IRQ_W+:`CPO_IRQ_W])
+      );
+
+      tb_offline offline (
+          .clk(clk),
+          .rst_n(rst_n),
+          .cycle(cycle),
+          .core_index(INDEX),
+          .want(offline_want[c]),
+          .req(offline_req[c]),
+          .check_protocol(offline_check[c]),
+          .expect_outcome(offline_expect[c*2+:2]),
+          .drain_log(offline_drain_log[c*5+:5]),
+          .flush_log(offline_flush_log[c*5+:5]),
+          .hold_drain(offline_hold[c]),
+          .ack(offline_ack[c]),
+          .deny(offline_deny[c]),
+          .drain_req(core_drain_req[c]),
+          .drain_ack(core_drain_ack[c]),
+          .flush_req(core_flush_req[c]),
+          .flush_ack(core_flush_ack[c]),
+          .st_valid(core_st_valid[c]),
+          .awready(s_axi_awready[c]),
+          .wready(s_axi_wready[c]),
+          .arready(s_axi_arready[c]),
+          .bvalid(s_axi_bvalid[c]),
+          .rvalid(s_axi_rvalid[c]),
+          .seen_at(offline_seen_at[c]),
+          .drain_seen_at(offline_drain_at[c]),
+          .flush_seen_at(offline_flush_at[c]),
+          .ack_at(offline_ack_at[c]),
+          .deny_at(offline_deny_at[c]),
+          .drop_at(offline_drop_at[c]),
+          .state(offline_state[c]),
+          .timed_out(offline_timed_out[c])
       );
     end
   endgenerate
@@ -330,6 +383,9 @@ module tb_top;
       .m_axi_bresp(m_axi_bresp),
       .s_axi_awready(s_axi_awready),
       .s_axi_awvalid(s_axi_awvalid),
+      .offline_req(offline_req),
+      .offline_ack(offline_ack),
+      .offline_deny(offline_deny),
       .fault_o(fault_o)
   );
 
@@ -365,7 +421,7 @@ module tb_top;
   reg check_device_pops;
 
   // Test groups
-  localparam TEST_GROUPS = 10;
+  localparam TEST_GROUPS = 11;
   reg tests_start;
   integer groups_done;
   integer tests_found;
@@ -449,6 +505,7 @@ module tb_top;
   `TB_TEST_GROUP(device)
   `TB_TEST_GROUP(faultpath)
   `TB_TEST_GROUP(faultread)
+  `TB_TEST_GROUP(offline)
 
   // Hand a composite helper to the helper service and wait for it to finish
   task automatic helper_call(input [4:0] op, input integer arg0, input integer arg1,
@@ -551,6 +608,10 @@ module tb_top;
       if (pair_slot[1].mem.error_count != 0) fail(pair_slot[1].mem.error_text);
       if (pair_slot[0].ref_model.error_count != 0) fail(pair_slot[0].ref_model.error_text);
       if (pair_slot[1].ref_model.error_count != 0) fail(pair_slot[1].ref_model.error_text);
+      if (core_slot[0].offline.error_count != 0) fail(core_slot[0].offline.error_text);
+      if (core_slot[1].offline.error_count != 0) fail(core_slot[1].offline.error_text);
+      if (core_slot[2].offline.error_count != 0) fail(core_slot[2].offline.error_text);
+      if (core_slot[3].offline.error_count != 0) fail(core_slot[3].offline.error_text);
     end
   end
 
@@ -578,7 +639,7 @@ module tb_top;
             m_axi_wvalid != 2'd0 || m_axi_arvalid != 2'd0 || m_axi_bready != 2'd0 ||
             m_axi_rready != 2'd0 || s_apb_pready !== 1'b0 || core_drain_req != 4'd0 ||
             core_flush_req != 4'd0 || core_st_valid != 4'd0 || core_irq_o != '0 ||
-            fault_o !== `CPO_FAULT_OK) begin
+            offline_ack != 4'd0 || offline_deny != 4'd0 || fault_o !== `CPO_FAULT_OK) begin
           if (!reset_outputs_bad) begin
             $display("[%0d] in reset: AWREADY %b WREADY %b ARREADY %b BVALID %b RVALID %b", cycle,
                      s_axi_awready, s_axi_wready, s_axi_arready, s_axi_bvalid, s_axi_rvalid);
@@ -587,6 +648,7 @@ module tb_top;
             $display("[%0d] in reset: PREADY %b drain %b flush %b state %b irq %h fault_o %b", cycle,
                      s_apb_pready, core_drain_req, core_flush_req, core_st_valid, core_irq_o,
                      fault_o);
+            $display("[%0d] in reset: offline ack %b deny %b", cycle, offline_ack, offline_deny);
           end
           reset_outputs_bad = 1'b1;
         end
@@ -698,6 +760,12 @@ module tb_top;
     for (index = 0; index < 4; index = index + 1) irq_seen_cycle[index] = 64'hFFFF_FFFF_FFFF_FFFF;
     rst_n = 1'b0;
     irq_i = '0;
+    offline_want = 4'd0;
+    offline_check = 4'hF;
+    offline_expect = '0;
+    offline_drain_log = {4{5'd16}};
+    offline_flush_log = {4{5'd16}};
+    offline_hold = 4'd0;
     apb_cmd_valid = 1'b0;
     svc_valid = 1'b0;
     tests_start = 1'b0;
