@@ -211,6 +211,11 @@ task automatic test_offline_dirty_device;
   integer partner_beats;
   integer beats_during_read;
   integer gap_during_read;
+  integer entry;
+  reg line_valid[0:3];
+  reg [33:0] line_addr[0:3];
+  reg [511:0] line_data[0:3];
+  reg [63:0] line_mask[0:3];
   reg [63:0] start;
   reg [63:0] read_done;
   reg [127:0] mask;
@@ -242,6 +247,16 @@ task automatic test_offline_dirty_device;
         beats_during_read = offline_r_beats[0] - partner_beats;
         gap_during_read = offline_gap_max[0];
       end
+      begin
+        // The drained core's dirty lines are final, because its store buffer is empty
+        while (!core_drain_ack[core]) @(negedge clk);
+        for (entry = 0; entry < 4; entry = entry + 1) begin
+          line_valid[entry] = core_slot[1].core.dirty_valid[entry];
+          line_addr[entry] = core_slot[1].core.dirty_line[entry];
+          line_data[entry] = core_slot[1].core.dirty_data[entry];
+          line_mask[entry] = core_slot[1].core.dirty_mask[entry];
+        end
+      end
     join
     $sformat(text, "device read answered in cycle %0d, the partner took %0d R beats meanwhile, longest gap %0d cycles",
              read_done, beats_during_read, gap_during_read);
@@ -251,6 +266,24 @@ task automatic test_offline_dirty_device;
     if (beats_during_read == 0) tb_error("the partner took no read data while the device read waited");
     if (gap_during_read > 300) tb_error("the partner's reads stalled behind the device read");
     if (core_dirty(core) != 0) tb_error("core 1 still holds dirty lines after the flush");
+
+    // Every byte of the dirty lines held at drain_ack is in memory
+    bad = 0;
+    dirty = 0;
+    for (entry = 0; entry < 4; entry = entry + 1)
+      if (line_valid[entry]) begin
+        dirty = dirty + 1;
+        for (index = 0; index < 64; index = index + 1)
+          if (line_mask[entry][index] &&
+              pair_slot[0].mem.mem[{line_addr[entry][9:0], index[5:4]}][index[3:0]*8+:8] !==
+              line_data[entry][index*8+:8])
+            bad = bad + 1;
+      end
+    $sformat(text, "%0d dirty lines held at drain_ack, %0d of their bytes missing from memory", dirty,
+             bad);
+    note(text);
+    if (dirty == 0) tb_error("core 1 held no dirty line when it drained");
+    if (bad != 0) tb_error("dirty lines of the offline core did not reach memory before the ack");
 
     // Every write of core 1 has its B, so its region matches the reference model
     note("comparing core 1's memory region with the reference model");
