@@ -673,7 +673,8 @@ checkers under ``dv/sva/``.
    * - ``cpo_seq_props_sva.sv``
      - cpo_seq
      - the phase time (outside the steady phases) and the phase count of each
-       request
+       request, and the checks of ``offline`` with the bound taken from the
+       written TIMEOUT copy at acceptance
    * - ``cpo_gate_props_sva.sv``
      - cpo_gate
      - committed lines only, no write taken after an exit before the drain,
@@ -723,6 +724,12 @@ run on the current RTL, measured with ``make formal-sva JOBS=2``:
    * - top level, ``sva_reset.f``
      - ``reset_regs``, ``reset_traffic``
      - 2 runs pass
+
+After the offline handshake was added, ``make formal-sva JOBS=3`` was run with
+the eight offline tests (``offline_each_core``, ``offline_dirty_device``,
+``offline_mode_window``, ``offline_pair_fault``, ``offline_deny_modes``,
+``offline_deny_timeout``, ``offline_reset``, ``offline_status``) added to the
+top-level list on the command line. All 33 runs passed (12, 17, 2 and 2).
 
 On the RTL before the restore fix, with the first six top-level tests only,
 all 22 runs passed as well. ``fault_restore_clear`` fails there on its own

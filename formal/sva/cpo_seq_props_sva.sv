@@ -11,7 +11,14 @@ module cpo_seq_props_sva (
     input logic [4*`CPO_TMO_LOG_W-1:0] cfg_tmo_log,
     input logic [`CPO_MODE_W-1:0] st_mode,
     input logic [`CPO_PH_W-1:0] st_phase,
-    input logic st_queued
+    input logic st_queued,
+    input logic [2*`CPO_TMO_LOG_W-1:0] cfg_tmo_written,
+    input logic [1:0] offline_accept,
+    input logic [1:0] offline_refuse,
+    input logic [1:0] offline_ack,
+    input logic [1:0] offline_deny,
+    input logic [1:0] st_offline,
+    input logic mode_start
 );
 
     localparam int RETRY_MAX = 7;
@@ -89,6 +96,51 @@ module cpo_seq_props_sva (
     c_request_ends :
     cover property (@(posedge clk) disable iff (!rst_n) track_valid && track_done);
 
+    // Follow one accepted offline request at a time
+    logic offline_pending;
+    logic offline_core;
+    int offline_age;
+    int offline_bound;
+    logic offline_answered;
+
+    assign offline_answered = offline_ack[offline_core] || offline_deny[offline_core];
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            offline_pending <= 1'b0;
+            offline_core <= 1'b0;
+            offline_age <= 0;
+            offline_bound <= 0;
+        end else if (!offline_pending || offline_answered) begin
+            offline_pending <= |offline_accept;
+            offline_core <= offline_accept[1];
+            offline_age <= 1;
+            offline_bound <= (1 << cfg_tmo_written[0+:`CPO_TMO_LOG_W]) +
+                (1 << cfg_tmo_written[`CPO_TMO_LOG_W+:`CPO_TMO_LOG_W]) + 3;
+        end else begin
+            offline_age <= offline_age + 1;
+        end
+    end
+
+    // An accepted offline request is answered within both waits and three cycles
+    a_offline_answered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        offline_pending && !offline_answered |-> offline_age < offline_bound);
+
+    // A refused one is denied in the next cycle
+    for (genvar core = 0; core < 2; core++) begin : g_offline
+        a_offline_denied_next :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            offline_refuse[core] |=> offline_deny[core]);
+    end
+
+    // No mode change starts while a core counts as offline
+    a_offline_no_mode_change :
+    assert property (@(posedge clk) disable iff (!rst_n) (st_offline != 2'b00) |-> !mode_start);
+
+    c_offline_answered :
+    cover property (@(posedge clk) disable iff (!rst_n) offline_pending && offline_answered);
+
 endmodule
 
 bind cpo_seq cpo_seq_props_sva u_seq_props_sva (
@@ -100,5 +152,12 @@ bind cpo_seq cpo_seq_props_sva u_seq_props_sva (
     .cfg_tmo_log(cfg_tmo_log),
     .st_mode(st_mode),
     .st_phase(st_phase),
-    .st_queued(st_queued)
+    .st_queued(st_queued),
+    .cfg_tmo_written(cfg_tmo_written),
+    .offline_accept(offline_accept),
+    .offline_refuse(offline_refuse),
+    .offline_ack(offline_ack),
+    .offline_deny(offline_deny),
+    .st_offline(st_offline),
+    .mode_start(start_entry || start_exit || clear_start)
 );
