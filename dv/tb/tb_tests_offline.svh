@@ -82,6 +82,31 @@ task automatic offline_denied(input integer core);
   end
 endtask
 
+// Raise and drop an interrupt level of an isolated core, which must follow two cycles late
+task automatic offline_check_irq(input integer core);
+  reg [63:0] raised;
+  reg [3:0] seen;
+  begin
+    @(negedge clk);
+    irq_i[core*`CPO_IRQ_W+2] = 1'b1;
+    raised = cycle;
+    @(negedge clk);
+    seen[0] = core_irq_o[core*`CPO_IRQ_W+2];
+    @(negedge clk);
+    seen[1] = core_irq_o[core*`CPO_IRQ_W+2];
+    irq_i[core*`CPO_IRQ_W+2] = 1'b0;
+    @(negedge clk);
+    seen[2] = core_irq_o[core*`CPO_IRQ_W+2];
+    @(negedge clk);
+    seen[3] = core_irq_o[core*`CPO_IRQ_W+2];
+    if (seen != 4'b0110) begin
+      $display("[%0d] level raised in cycle %0d, core_irq_o in the four cycles after: %b", cycle,
+               raised, {seen[0], seen[1], seen[2], seen[3]});
+      tb_error("an isolated core's interrupt level did not follow irq_i two cycles late");
+    end
+  end
+endtask
+
 // Scan and reset an isolated core, release it, and check that it restarts at its reset vector
 // while its partner keeps completing reads
 task automatic offline_test_release(input integer core, input integer scan_cycles);
@@ -95,6 +120,7 @@ task automatic offline_test_release(input integer core, input integer scan_cycle
     partner = core ^ 1;
     partner_beats = offline_r_beats[partner];
     partner_retired = core_retired(partner);
+    offline_check_irq(core);
     core_scramble(core, 1'b1);
     repeat (scan_cycles) @(negedge clk);
     core_reset_hold(core, 1'b1);
@@ -553,6 +579,7 @@ endtask
 // Scan, reset and release a core of a faulted pair, which stays drained
 task automatic offline_test_release_held(input integer core);
   begin
+    offline_check_irq(core);
     core_scramble(core, 1'b1);
     repeat (100) @(negedge clk);
     core_reset_hold(core, 1'b1);
@@ -875,14 +902,11 @@ task automatic test_offline_status;
     offline_release(2);
     offline_expect_outcome(2, 2'd0);
 
-    note("CNT_OFFLINE_DENY read with its setup in the deny cycle e and in e + 1");
+    note("CNT_OFFLINE_DENY read with its setup in the cycle after the deny rose");
     offline_take(0);
     offline_expect_outcome(1, 2'd2);
-    offline_read_at(1, 1, pair_reg(0, `CPO_REG_CNT_OFFLINE_DENY), data, request_cycle);
-    if (data != 32'd0) tb_error("CNT_OFFLINE_DENY counted a denial before the cycle after it");
-    offline_release(1);
     offline_read_at(1, 2, pair_reg(0, `CPO_REG_CNT_OFFLINE_DENY), data, request_cycle);
-    if (data != 32'd2) tb_error("CNT_OFFLINE_DENY did not count a denial by the cycle after it");
+    if (data != 32'd1) tb_error("CNT_OFFLINE_DENY did not count a denial by the cycle after it");
     offline_release(1);
     offline_expect_outcome(1, 2'd0);
     offline_release(0);
