@@ -482,8 +482,10 @@ task automatic test_offline_mode_window;
 endtask
 
 // A pair fault in an offline window: the handshake goes on, FAULT_CLEAR is refused until the
-// window closes, and the released core stays drained until the clear
+// window closes, and the released core stays drained until the clear. In the second round the
+// hung flush times out in fault mode instead.
 task automatic test_offline_pair_fault;
+  integer round;
   integer answer;
   integer held_lines;
   integer retired[0:1];
@@ -494,85 +496,102 @@ task automatic test_offline_pair_fault;
   reg [8*128-1:0] text;
   begin
     setup_boot(0);
-    reg_write(pair_reg(0, `CPO_REG_TIMEOUT), 32'h1010_0C10);
-    offline_timeouts(0, 32'h1010_0C10);
-    enter_lock(0, 2, 64, 1024);
-    run_cycles(2000);
+    reg_write(pair_reg(0, `CPO_REG_TIMEOUT), 32'h1010_0A10);
+    offline_timeouts(0, 32'h1010_0A10);
+    for (round = 0; round < 2; round = round + 1) begin
+      enter_lock(0, 2, 64, 1024);
+      run_cycles(2000);
 
-    note("halting pair 0, then leaving lock while the fabric holds writes");
-    @(negedge clk);
-    target = core_spec(0);
-    if (core_spec(1) > target) target = core_spec(1);
-    core_halt_at(0, target + 64'd64);
-    core_halt_at(1, target + 64'd64);
-    start = cycle;
-    while (!(core_quiet(0) && core_quiet(1))) begin
+      note("halting pair 0, then leaving lock while the fabric holds writes");
       @(negedge clk);
-      if (cycle - start > 60000) fail("pair 0 did not go quiet after halting");
+      target = core_spec(0);
+      if (core_spec(1) > target) target = core_spec(1);
+      core_halt_at(0, target + 64'd64);
+      core_halt_at(1, target + 64'd64);
+      start = cycle;
+      while (!(core_quiet(0) && core_quiet(1))) begin
+        @(negedge clk);
+        if (cycle - start > 60000) fail("pair 0 did not go quiet after halting");
+      end
+      pair_slot[0].mem.write_stall = 1'b1;
+      exit_lock(0);
+      held_lines = pair_slot[0].ref_model.ln_commit - pair_slot[0].ref_model.ln_head;
+      $sformat(text, "%0d committed lines wait in the gate", held_lines);
+      note(text);
+      if (held_lines == 0) tb_error("no committed line waits in the gate after the exit");
+
+      note("core 1 goes offline during the post-exit drain, and its flush hangs");
+      core_hang(1, 1'b0, 1'b1);
+      offline_expect_outcome(1, (round == 0) ? 2'd1 : 2'd3);
+      offline_raise(1);
+      while (!core_flush_req[1]) @(negedge clk);
+      repeat (20) @(negedge clk);
+
+      note("a drained line gets SLVERR, and the pair faults in the window");
+      fabric_error_at(0, 0);
+      pair_slot[0].mem.write_stall = 1'b0;
+      wait_fault(20000);
+      offline_hold[1] = 1'b1;
+      reg_expect(pair_reg(0, `CPO_REG_FAULT_CAUSE), {1'b1, 27'd0, `CPO_CAUSE_WRITE_ERROR},
+                 32'hFFFF_FFFF);
+      reg_expect(pair_reg(0, `CPO_REG_STATUS), 32'h0200_0000 | {`CPO_PH_FAULT, 4'd0} | `CPO_MODE_FAULT,
+                 32'h0300_01F3);
+      if (offline_ack[1]) tb_error("the offline core was acknowledged while its flush hung");
+      if (core_drain_req[1:0] != 2'b11) tb_error("the faulted pair does not hold both cores drained");
+      reg_read(pair_reg(0, `CPO_REG_CNT_REFUSED), refused_before);
+
+      if (round == 0) begin
+        note("the flush completes in fault mode and the acknowledge follows");
+        core_hang(1, 1'b0, 1'b0);
+        offline_wait(1, 5000, answer);
+        if (answer != 1) tb_error("the offline core was not acknowledged in fault mode");
+
+        note("FAULT_CLEAR and MODE_REQ in the window are refused and counted");
+        apb_command(1'b1, pair_reg(0, `CPO_REG_FAULT_CLEAR), 32'd1, 4'hF, `TB_APB_REFUSED, 1'b0,
+                    32'd0, 32'd0);
+        apb_command(1'b1, pair_reg(0, `CPO_REG_MODE_REQ), `CPO_MODE_SPLIT, 4'hF, `TB_APB_REFUSED,
+                    1'b0, 32'd0, 32'd0);
+        reg_expect(pair_reg(0, `CPO_REG_CNT_REFUSED), refused_before + 32'd2, 32'hFFFF_FFFF);
+        reg_expect(pair_reg(0, `CPO_REG_FAULT_CAUSE), {1'b1, 27'd0, `CPO_CAUSE_WRITE_ERROR},
+                   32'hFFFF_FFFF);
+        if (fault_o !== `CPO_FAULT_FATAL) tb_error("fault_o left 2'b10 after a refused clear");
+        refused_before = refused_before + 32'd2;
+
+        note("releasing core 1 in fault mode: drain_req stays high");
+        offline_test_release_held(1);
+      end else begin
+        note("the hung flush times out in fault mode: deny, with drain_req held");
+        offline_wait(1, 5000, answer);
+        if (answer != 2) tb_error("the hung flush in fault mode was not denied");
+        $sformat(text, "flush wait from cycle %0d, deny in cycle %0d", offline_drain_at[1] + 64'd1,
+                 offline_deny_at[1]);
+        note(text);
+        if (offline_deny_at[1] != offline_drain_at[1] + 64'd1026)
+          tb_error("the flush timeout in fault mode was not 2^10 cycles");
+        core_hang(1, 1'b0, 1'b0);
+        offline_release(1);
+        reg_expect(pair_reg(0, `CPO_REG_CNT_OFFLINE_DENY), 32'd1, 32'hFFFF_FFFF);
+      end
+      if (core_drain_req[1:0] != 2'b11) tb_error("a core of the faulted pair left drained at the release");
+      offline_hold[1] = 1'b0;
+      offline_expect_outcome(1, 2'd0);
+
+      note("clearing the fault, then both cores run");
+      core_halt_at(0, 64'hFFFF_FFFF_FFFF_FFFF);
+      core_halt_at(1, 64'hFFFF_FFFF_FFFF_FFFF);
+      clear_fault(0);
+      retired[0] = core_retired(0);
+      retired[1] = core_retired(1);
+      run_cycles(2000);
+      $sformat(text, "after the clear core 0 retired %0d and core 1 %0d instructions",
+               core_retired(0) - retired[0], core_retired(1) - retired[1]);
+      note(text);
+      if (core_retired(0) - retired[0] < 100 || core_retired(1) - retired[1] < 100)
+        tb_error("a core of the pair does not run after the clear");
+      reg_read(pair_reg(0, `CPO_REG_CNT_REFUSED), value);
+      if (value != refused_before) tb_error("the clear changed CNT_REFUSED");
+      expect_no_fault(0);
     end
-    pair_slot[0].mem.write_stall = 1'b1;
-    exit_lock(0);
-    held_lines = pair_slot[0].ref_model.ln_commit - pair_slot[0].ref_model.ln_head;
-    $sformat(text, "%0d committed lines wait in the gate", held_lines);
-    note(text);
-    if (held_lines == 0) tb_error("no committed line waits in the gate after the exit");
-
-    note("core 1 goes offline during the post-exit drain, and its flush hangs");
-    core_hang(1, 1'b0, 1'b1);
-    offline_expect_outcome(1, 2'd1);
-    offline_raise(1);
-    while (!core_flush_req[1]) @(negedge clk);
-    repeat (20) @(negedge clk);
-
-    note("a drained line gets SLVERR, and the pair faults in the window");
-    fabric_error_at(0, 0);
-    pair_slot[0].mem.write_stall = 1'b0;
-    wait_fault(20000);
-    offline_hold[1] = 1'b1;
-    reg_expect(pair_reg(0, `CPO_REG_FAULT_CAUSE), {1'b1, 27'd0, `CPO_CAUSE_WRITE_ERROR},
-               32'hFFFF_FFFF);
-    reg_expect(pair_reg(0, `CPO_REG_STATUS), 32'h0200_0000 | {`CPO_PH_FAULT, 4'd0} | `CPO_MODE_FAULT,
-               32'h0300_01F3);
-    if (offline_ack[1]) tb_error("the offline core was acknowledged while its flush hung");
-    if (core_drain_req[1:0] != 2'b11) tb_error("the faulted pair does not hold both cores drained");
-
-    note("the flush completes in fault mode and the acknowledge follows");
-    core_hang(1, 1'b0, 1'b0);
-    offline_wait(1, 5000, answer);
-    if (answer != 1) tb_error("the offline core was not acknowledged in fault mode");
-
-    note("FAULT_CLEAR and MODE_REQ in the window are refused and counted");
-    reg_read(pair_reg(0, `CPO_REG_CNT_REFUSED), refused_before);
-    apb_command(1'b1, pair_reg(0, `CPO_REG_FAULT_CLEAR), 32'd1, 4'hF, `TB_APB_REFUSED, 1'b0, 32'd0,
-                32'd0);
-    apb_command(1'b1, pair_reg(0, `CPO_REG_MODE_REQ), `CPO_MODE_SPLIT, 4'hF, `TB_APB_REFUSED, 1'b0,
-                32'd0, 32'd0);
-    reg_expect(pair_reg(0, `CPO_REG_CNT_REFUSED), refused_before + 32'd2, 32'hFFFF_FFFF);
-    reg_expect(pair_reg(0, `CPO_REG_FAULT_CAUSE), {1'b1, 27'd0, `CPO_CAUSE_WRITE_ERROR},
-               32'hFFFF_FFFF);
-    if (fault_o !== `CPO_FAULT_FATAL) tb_error("fault_o left 2'b10 after a refused clear");
-
-    note("releasing core 1 in fault mode: drain_req stays high");
-    offline_test_release_held(1);
-    if (core_drain_req[1:0] != 2'b11) tb_error("a core of the faulted pair left drained at the release");
-    offline_hold[1] = 1'b0;
-    offline_expect_outcome(1, 2'd0);
-
-    note("clearing the fault, then both cores run");
-    core_halt_at(0, 64'hFFFF_FFFF_FFFF_FFFF);
-    core_halt_at(1, 64'hFFFF_FFFF_FFFF_FFFF);
-    clear_fault(0);
-    retired[0] = core_retired(0);
-    retired[1] = core_retired(1);
-    run_cycles(2000);
-    $sformat(text, "after the clear core 0 retired %0d and core 1 %0d instructions",
-             core_retired(0) - retired[0], core_retired(1) - retired[1]);
-    note(text);
-    if (core_retired(0) - retired[0] < 100 || core_retired(1) - retired[1] < 100)
-      tb_error("a core of the pair does not run after the clear");
-    reg_read(pair_reg(0, `CPO_REG_CNT_REFUSED), value);
-    if (value != refused_before + 32'd2) tb_error("the clear changed CNT_REFUSED");
-    expect_no_fault(0);
   end
 endtask
 
