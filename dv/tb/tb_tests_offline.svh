@@ -708,6 +708,7 @@ endtask
 // Drain and flush waits that time out end in a denial, with no fault
 task automatic test_offline_deny_timeout;
   integer answer;
+  integer offset;
   integer retired;
   reg [8*128-1:0] text;
   begin
@@ -755,6 +756,34 @@ task automatic test_offline_deny_timeout;
     run_cycles(400);
     if (core_retired(0) - retired < 50) tb_error("core 0 does not run after its flush timed out");
 
+    note("a TIMEOUT write with its access phase in t - 1 applies to the request, one in t does not");
+    for (offset = 0; offset < 2; offset = offset + 1) begin
+      reg_write(pair_reg(0, `CPO_REG_TIMEOUT), 32'h1010_1008);
+      offline_timeouts(0, (offset == 0) ? 32'h1010_1008 : 32'h1010_1009);
+      core_hang(1, 1'b1, 1'b0);
+      offline_expect_outcome(1, 2'd3);
+      @(negedge clk);
+      fork
+        apb_command(1'b1, pair_reg(0, `CPO_REG_TIMEOUT), 32'h1010_1009, 4'hF, `TB_APB_OKAY, 1'b0,
+                    32'd0, 32'd0);
+        begin
+          repeat (offset + 1) @(negedge clk);
+          offline_want[1] = 1'b1;
+        end
+      join
+      offline_wait(1, 2000, answer);
+      $sformat(text, "TIMEOUT write in cycle %0d, request seen in cycle %0d, deny in cycle %0d", apb_cycle,
+               offline_seen_at[1], offline_deny_at[1]);
+      note(text);
+      if (apb_cycle + offset != offline_seen_at[1]) tb_error("the TIMEOUT write missed its cycle");
+      if (answer != 2) tb_error("a drain that never finished was not denied");
+      core_hang(1, 1'b0, 1'b0);
+      offline_release(1);
+    end
+    offline_expect_outcome(1, 2'd0);
+    reg_write(pair_reg(0, `CPO_REG_TIMEOUT), 32'h1010_0910);
+    offline_timeouts(0, 32'h1010_0910);
+
     note("pair 1: a drain timeout of core 2 while pair 0 runs");
     reg_write(pair_reg(1, `CPO_REG_TIMEOUT), 32'h1010_0808);
     offline_timeouts(1, 32'h1010_0808);
@@ -770,7 +799,7 @@ task automatic test_offline_deny_timeout;
     note("after the timeouts both cores of pair 0 still go offline");
     offline_take(1);
     offline_test_release(1, 100);
-    reg_expect(pair_reg(0, `CPO_REG_CNT_OFFLINE_DENY), 32'd2, 32'hFFFF_FFFF);
+    reg_expect(pair_reg(0, `CPO_REG_CNT_OFFLINE_DENY), 32'd4, 32'hFFFF_FFFF);
     reg_expect(pair_reg(1, `CPO_REG_CNT_OFFLINE_DENY), 32'd1, 32'hFFFF_FFFF);
     reg_expect(pair_reg(0, `CPO_REG_CNT_REFUSED), 32'd0, 32'hFFFF_FFFF);
     expect_no_fault(0);
@@ -914,6 +943,35 @@ task automatic test_offline_status;
       run_cycles(200);
     end
 
+    note("the partner's request in r + 1 is denied, in r + 2 accepted, and a new one at once after");
+    for (offset = 1; offset < 3; offset = offset + 1) begin
+      offline_take(1);
+      offline_expect_outcome(0, (offset == 1) ? 2'd2 : 2'd1);
+      @(negedge clk);
+      offline_want[1] = 1'b0;
+      drop_cycle = cycle + 64'd1;
+      repeat (offset) @(negedge clk);
+      offline_want[0] = 1'b1;
+      offline_wait(0, 5000, answer);
+      $sformat(text, "core 1 request fell in cycle %0d, core 0 request seen in cycle %0d", drop_cycle,
+               offline_seen_at[0]);
+      note(text);
+      if (offline_seen_at[0] != drop_cycle + offset) tb_error("the partner's request missed its cycle");
+      if (answer != ((offset == 1) ? 2 : 1)) tb_error("the partner's request was answered against the window");
+      offline_release(0);
+      offline_expect_outcome(0, 2'd0);
+      offline_expect_outcome(1, 2'd0);
+    end
+    offline_take(1);
+    offline_release(1);
+    offline_want[1] = 1'b1;
+    offline_expect_outcome(1, 2'd1);
+    offline_wait(1, 100000, answer);
+    if (offline_seen_at[1] != offline_drop_at[1] + 64'd3) tb_error("the new request was not seen in r + 3");
+    if (answer != 1) tb_error("a request raised as soon as the window closed was denied");
+    offline_release(1);
+    offline_expect_outcome(1, 2'd0);
+
     note("STATUS of pair 1 with core 2 offline");
     offline_take(2);
     reg_expect(pair_reg(1, `CPO_REG_STATUS), 32'h0100_0000, 32'hFFFF_FFFF);
@@ -923,9 +981,10 @@ task automatic test_offline_status;
 
     note("CNT_OFFLINE_DENY read with its setup in the cycle after the deny rose");
     offline_take(0);
+    reg_read(pair_reg(0, `CPO_REG_CNT_OFFLINE_DENY), count);
     offline_expect_outcome(1, 2'd2);
     offline_read_at(1, 2, pair_reg(0, `CPO_REG_CNT_OFFLINE_DENY), data, request_cycle);
-    if (data != 32'd1) tb_error("CNT_OFFLINE_DENY did not count a denial by the cycle after it");
+    if (data != count + 32'd1) tb_error("CNT_OFFLINE_DENY did not count a denial by the cycle after it");
     offline_release(1);
     offline_expect_outcome(1, 2'd0);
     offline_release(0);
