@@ -509,7 +509,8 @@ task automatic test_offline_pair_fault;
       core_halt_at(0, target + 64'd64);
       core_halt_at(1, target + 64'd64);
       start = cycle;
-      while (!(core_quiet(0) && core_quiet(1))) begin
+      while (!(core_quiet(0) && core_quiet(1) && core_slot[0].core.halted() &&
+               core_slot[1].core.halted())) begin
         @(negedge clk);
         if (cycle - start > 60000) fail("pair 0 did not go quiet after halting");
       end
@@ -524,7 +525,14 @@ task automatic test_offline_pair_fault;
       core_hang(1, 1'b0, 1'b1);
       offline_expect_outcome(1, (round == 0) ? 2'd1 : 2'd3);
       offline_raise(1);
-      while (!core_flush_req[1]) @(negedge clk);
+      start = cycle;
+      while (!core_flush_req[1]) begin
+        @(negedge clk);
+        if (cycle - start > 5000) begin
+          core_report(1);
+          fail("core 1 did not reach its flush during the post-exit drain");
+        end
+      end
       repeat (20) @(negedge clk);
 
       note("a drained line gets SLVERR, and the pair faults in the window");
