@@ -1,0 +1,128 @@
+// Logic BIST controller shared definitions
+
+`ifndef CPO_BIST_DEFS_VH
+`define CPO_BIST_DEFS_VH
+
+// Cluster and scan shape
+`define CPO_BIST_CORES 4
+`define CPO_BIST_CORE_W 2
+`define CPO_BIST_CHAINS 64
+`define CPO_BIST_CHAIN_IDX_W 6
+`define CPO_BIST_CHAIN_CNT_W 7
+`define CPO_BIST_PIPE 2
+
+// Ring generator and MISR
+`define CPO_BIST_STATE_W 64
+`define CPO_BIST_CHANNELS 8
+
+// Run-time ranges
+`define CPO_BIST_LENGTH_W 17
+`define CPO_BIST_LENGTH_MIN 16
+`define CPO_BIST_LENGTH_MAX 65536
+`define CPO_BIST_PATTERNS_W 25
+`define CPO_BIST_PATTERNS_MAX 25'h100_0000
+`define CPO_BIST_INIT_W 4
+`define CPO_BIST_SETTLE_W 4
+`define CPO_BIST_SETTLE_MIN 2
+`define CPO_BIST_DIVIDER_W 5
+`define CPO_BIST_DIVIDER_MAX 16
+`define CPO_BIST_PULSES_W 2
+`define CPO_BIST_TMO_LOG_W 5
+`define CPO_BIST_TMO_LOG_MIN 8
+`define CPO_BIST_TMO_LOG_MAX 20
+
+// Steps per test: (INIT + LENGTH + P) fits in 18 bits
+`define CPO_BIST_STEP_W 18
+
+// Reset of the core under test on exit
+`define CPO_BIST_RESET_CYCLES 32
+
+// Modes
+`define CPO_BIST_MODE_W 2
+`define CPO_BIST_MODE_PRPG 2'd0
+`define CPO_BIST_MODE_DET 2'd1
+`define CPO_BIST_MODE_CHAIN 2'd2
+
+// Test steps, as shown in STATUS
+`define CPO_BIST_STEP_ID_W 4
+`define CPO_BIST_ST_IDLE 4'd0
+`define CPO_BIST_ST_OFFLINE 4'd1
+`define CPO_BIST_ST_ENTER 4'd2
+`define CPO_BIST_ST_CHAIN 4'd3
+`define CPO_BIST_ST_LOAD 4'd4
+`define CPO_BIST_ST_CAPTURE 4'd5
+`define CPO_BIST_ST_UNLOAD 4'd6
+`define CPO_BIST_ST_COMPARE 4'd7
+`define CPO_BIST_ST_EXIT 4'd8
+`define CPO_BIST_ST_ONLINE 4'd9
+`define CPO_BIST_ST_DRAIN 4'd10
+
+// Results
+`define CPO_BIST_RES_W 4
+`define CPO_BIST_RES_NONE 4'd0
+`define CPO_BIST_RES_PASS 4'd1
+`define CPO_BIST_RES_SIG_FAIL 4'd2
+`define CPO_BIST_RES_CHAIN_FAIL 4'd3
+`define CPO_BIST_RES_DENIED 4'd4
+`define CPO_BIST_RES_OFFLINE_TMO 4'd5
+`define CPO_BIST_RES_FETCH_ERROR 4'd6
+`define CPO_BIST_RES_FETCH_TMO 4'd7
+`define CPO_BIST_RES_ABORTED 4'd8
+
+// Occ segment kinds
+`define CPO_BIST_SEG_W 3
+`define CPO_BIST_SEG_SETTLE 3'd0
+`define CPO_BIST_SEG_CHAIN 3'd1
+`define CPO_BIST_SEG_LOAD 3'd2
+`define CPO_BIST_SEG_CAPTURE 3'd3
+`define CPO_BIST_SEG_UNLOAD 3'd4
+
+// AXI4 read master
+`define CPO_BIST_ADDR_W 40
+`define CPO_BIST_DATA_W 128
+`define CPO_BIST_ID_W 6
+`define CPO_BIST_AXI_ID 6'd0
+`define CPO_BIST_LEN_W 8
+`define CPO_BIST_BURST_BEATS 8
+`define CPO_BIST_BUFFER_BEATS 32
+`define CPO_BIST_BEAT_IDX_W 36
+`define CPO_BIST_ARCACHE 4'b0011
+`define CPO_BIST_ARPROT 3'b000
+
+// APB register map
+`define CPO_BIST_APB_ADDR_W 12
+`define CPO_BIST_APB_DATA_W 32
+`define CPO_BIST_REG_ID 12'h000
+`define CPO_BIST_REG_VERSION 12'h004
+`define CPO_BIST_REG_CTRL 12'h008
+`define CPO_BIST_REG_STATUS 12'h00C
+`define CPO_BIST_REG_IRQ_STATUS 12'h010
+`define CPO_BIST_REG_FAULT_STATUS 12'h014
+`define CPO_BIST_REG_CORE 12'h020
+`define CPO_BIST_REG_MODE 12'h024
+`define CPO_BIST_REG_CAPTURE 12'h028
+`define CPO_BIST_REG_INIT 12'h02C
+`define CPO_BIST_REG_LENGTH 12'h030
+`define CPO_BIST_REG_PATTERNS 12'h034
+`define CPO_BIST_REG_SEED_LO 12'h038
+`define CPO_BIST_REG_SEED_HI 12'h03C
+`define CPO_BIST_REG_MASK_LO 12'h040
+`define CPO_BIST_REG_MASK_HI 12'h044
+`define CPO_BIST_REG_BASE_LO 12'h048
+`define CPO_BIST_REG_BASE_HI 12'h04C
+`define CPO_BIST_REG_EXPECT_LO 12'h050
+`define CPO_BIST_REG_EXPECT_HI 12'h054
+`define CPO_BIST_REG_TIMEOUT 12'h058
+`define CPO_BIST_REG_PATTERNS_DONE 12'h060
+`define CPO_BIST_REG_FAIL_CHAIN 12'h064
+`define CPO_BIST_REG_SIG_LO 12'h068
+`define CPO_BIST_REG_SIG_HI 12'h06C
+`define CPO_BIST_REG_TEST_COUNT 12'h070
+`define CPO_BIST_ID_VALUE 32'h4350_4F42
+`define CPO_BIST_VERSION_VALUE 32'h0001_0100
+
+// Dual-rail fault output
+`define CPO_BIST_FAULT_OK 2'b01
+`define CPO_BIST_FAULT_RAISED 2'b10
+
+`endif
