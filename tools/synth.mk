@@ -33,11 +33,21 @@ SYNTH_ARGS = -filelist $(RTL_F) -sdc $(SYNTH_SDC) -define CPO_ASAP7 -reset rst_n
     -threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT) -dont_use '$(SYNTH_DONT_USE)' \
     $(foreach library,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),-lib $(library))
 
-.PHONY: synth synth-units
+# The logic BIST controller has its own file list and constraints, and no macros
+BIST_RTL_F ?= rtl/cpo_bist_top.f
+BIST_SYNTH_SDC ?= syn/asap7/cpo_bist_top.sdc
+SYNTH_KEEP_cpo_bist_top = cpo_bist_regs cpo_bist_seq cpo_bist_occ cpo_bist_stim cpo_bist_fetch \
+    cpo_bist_resp cpo_bist_port
+
+.PHONY: synth synth-units synth-bist
 
 synth: synth-$(SYNTH_TOP)
 
 synth-units: $(addprefix synth-,$(SYNTH_UNITS))
+
+synth-bist:
+	@$(MAKE) --no-print-directory synth-cpo_bist_top RTL_F=$(BIST_RTL_F) SYNTH_SDC=$(BIST_SYNTH_SDC) \
+	    SYNTH_MACRO_LIBS=
 
 # The constraints leave the unbuffered reset untimed where CPO_PRE_LAYOUT is 1.
 # A clock that is out of reach makes synthesis relax it, and an SDC command that fails is only

@@ -8,6 +8,10 @@ ELAB_CMD = $(SYNTH_TOOL) lint --top cpo_top --rules chip --no-latches -Irtl -f $
 ELAB_ASAP7_CMD = $(SYNTH_TOOL) lint --top cpo_top --rules chip --no-latches -Irtl -DCPO_ASAP7 \
     $(foreach model,$(wildcard dv/models/*.v),--ours $(model)) -f $(RTL_F)
 
+# Structural check of the logic BIST controller, which has no macros
+BIST_RTL_F ?= rtl/cpo_bist_top.f
+ELAB_BIST_CMD = $(SYNTH_TOOL) lint --top cpo_bist_top --rules chip --no-latches -Irtl -f $(BIST_RTL_F)
+
 # Compile and run one top-level test in the team simulator
 SIM_RUN = $(SIM_TOOL) sim --cache $(BUILD)/sim-cache -Irtl -Idv/tb -f $(RTL_F) -f $(SVA_F) -f $(TB_F) \
     --top tb_top --seed {seed}
