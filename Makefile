@@ -5,6 +5,7 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 SEEDS ?= 1
 RTL_F := rtl/cpo_top.f
+BIST_RTL_F := rtl/cpo_bist_top.f
 SVA_F := dv/sva/sva.f
 TB_F := dv/tb/tb.f
 TESTS := dv/tests/tests.txt
@@ -24,13 +25,13 @@ include dv/coverage/coverage.mk
 include formal/formal.mk
 
 .PHONY: all lint test elab mutants mutants-draw model clean format format-check \
-        lint-verilator lint-slang test-verilator test-icarus test-sim test-gate test-gate-sim \
+        lint-verilator lint-slang lint-bist-verilator lint-bist-slang test-verilator test-icarus test-sim test-gate test-gate-sim \
         fault-copies review-faults review-faults-bare
 
 all: lint test elab
 
 # Lint every shipped build
-lint: format-check lint-verilator lint-slang
+lint: format-check lint-verilator lint-slang lint-bist-verilator lint-bist-slang
 
 # Format the RTL with the project's settings
 VERIBLE_FORMAT ?= verible-verilog-format
@@ -65,6 +66,23 @@ lint-slang:
 	@echo "lint: slang, ASAP7 macro build"
 	$(SLANG) -Irtl -DCPO_ASAP7 -f $(RTL_F) -f dv/models/models.f --top cpo_top $(SLANG_FLAGS)
 	@echo "lint: slang passed"
+
+# The logic BIST controller has one build, with its stream buffer in flops
+lint-bist-verilator:
+	@echo "lint: verilator, logic BIST controller"
+	$(VERILATOR) --lint-only -Wall -Irtl -f $(BIST_RTL_F) --top-module cpo_bist_top
+	@echo "lint: verilator passed on the logic BIST controller"
+
+# Slang waivers of the logic BIST controller:
+#   arith-op-mismatch: a slice index times a width macro (integer) selects a packed lane, as intended
+#   unused-port: PPROT and RID are accepted and ignored, because every register is open to every
+#   master and every read response belongs to the one ID the controller uses
+BIST_SLANG_FLAGS := -Weverything -Werror -Wno-arith-op-mismatch -Wno-unused-port
+
+lint-bist-slang:
+	@echo "lint: slang, logic BIST controller"
+	$(SLANG) -Irtl -f $(BIST_RTL_F) --top cpo_bist_top $(BIST_SLANG_FLAGS)
+	@echo "lint: slang passed on the logic BIST controller"
 
 # Self-checking tests
 test: test-sim test-gate-sim test-verilator test-gate test-icarus fault-copies
@@ -120,6 +138,8 @@ elab: | $(BUILD)
 	$(ELAB_CMD)
 	@echo "elab: ASAP7 macro build"
 	$(ELAB_ASAP7_CMD)
+	@echo "elab: logic BIST controller"
+	$(ELAB_BIST_CMD)
 	@echo "elab: passed"
 
 # Planted faults, applied to a copy
