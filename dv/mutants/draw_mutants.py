@@ -2,14 +2,15 @@
 """Draw one-line RTL faults and append them to the mutant table."""
 
 import argparse
+import fnmatch
 import os
 import re
 import subprocess
 import tempfile
 
-SKIP_FILES = {"cpo_top.v", "cpo_pair.v"}
+SKIP_FILES = {"cpo_top.v", "cpo_pair.v", "cpo_bist_top.v"}
 # Phase machines: every line counts as control
-CONTROL_FILES = {"cpo_seq.v", "cpo_align.v"}
+CONTROL_FILES = {"cpo_seq.v", "cpo_align.v", "cpo_bist_seq.v", "cpo_bist_occ.v"}
 CONTROL_WORDS = re.compile(
     r"\b(if|case)\b|state|phase|valid|ready|_req|_ack|ptr|count|full|empty|done|start|busy|"
     r"_en\b|pending|grant|lock|commit|discard|retry|timeout")
@@ -32,10 +33,10 @@ OPERATORS = [
 ]
 
 
-def candidate_lines(rtl_dir):
+def candidate_lines(rtl_dir, pattern):
     lines = []
     for name in sorted(os.listdir(rtl_dir)):
-        if not name.endswith(".v") or name in SKIP_FILES:
+        if not name.endswith(".v") or name in SKIP_FILES or not fnmatch.fnmatch(name, pattern):
             continue
         path = os.path.join(rtl_dir, name)
         with open(path) as handle:
@@ -85,6 +86,7 @@ def main():
     parser.add_argument("--rtl", default="rtl")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="chirripo-mutants-1")
+    parser.add_argument("--files", default="*.v", help="draw only from RTL files named like this")
     args = parser.parse_args()
 
     existing = set()
@@ -107,7 +109,7 @@ def main():
                 next_id = max(next_id, int(fields[0]) + 1)
 
     # Skip drawn lines, also where an edit has moved them
-    candidates = [line for line in candidate_lines(args.rtl)
+    candidates = [line for line in candidate_lines(args.rtl, args.files)
                   if line[:2] not in existing and (line[0], line[2].strip()) not in existing_text]
     def is_control(line):
         return line[0] in CONTROL_FILES or bool(CONTROL_WORDS.search(line[2]))
