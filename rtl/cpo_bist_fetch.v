@@ -175,8 +175,8 @@ module cpo_bist_fetch (
     assign flush = fetch_start || fetch_stop;
 
     // Multiply by shift and add, one step bit a round
-    // The high half starts at 16 x base offset + 15, so the product is the string's
-    // last beat plus one, counted from the start of the base's 128-byte group.
+    // The high half starts at 16 x base offset + 15, so the product's beat bits give the
+    // string's last beat plus one, counted from the start of the base's 128-byte group.
     assign size_addend = size_low_reg[0] ? act_patterns : {PATTERNS_W{1'b0}};
     assign size_sum = {1'b0, size_high_reg} + {1'b0, size_addend};
     assign size_product = {size_high_reg, size_low_reg};
