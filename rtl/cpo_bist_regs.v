@@ -181,6 +181,8 @@ module cpo_bist_regs (
     reg fault_ok_reg;
     reg fault_raised_reg;
     reg [DATA_W-1:0] test_count_reg;
+    reg fail_stale_reg;
+    reg patterns_stale_reg;
 
     wire [DATA_W-1:0] pwdata;
     wire decode_en;
@@ -198,6 +200,9 @@ module cpo_bist_regs (
     wire irq_next;
     wire fault_next;
     wire [STEP_W-1:0] step_shown;
+    wire [`CPO_BIST_CHAIN_IDX_W-1:0] first_shown;
+    wire [`CPO_BIST_CHAIN_CNT_W-1:0] count_shown;
+    wire [PATTERNS_W-1:0] patterns_shown;
     wire static_error;
     wire ctrl_setup;
     reg value_ok;
@@ -464,8 +469,32 @@ module cpo_bist_regs (
         end
     end
 
+    // Hide the last test's counts until the units clear them
+    // The response and waveform units clear a cycle or two after the start, and a
+    // read can come sooner, so the old values read as 0 until their source is 0.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            fail_stale_reg <= 1'b0;
+            patterns_stale_reg <= 1'b0;
+        end else if (start_accept) begin
+            fail_stale_reg <= 1'b1;
+            patterns_stale_reg <= 1'b1;
+        end else begin
+            if ((fail_first == {`CPO_BIST_CHAIN_IDX_W{1'b0}}) &&
+                (fail_count == {`CPO_BIST_CHAIN_CNT_W{1'b0}})) begin
+                fail_stale_reg <= 1'b0;
+            end
+            if (patterns_done == {PATTERNS_W{1'b0}}) begin
+                patterns_stale_reg <= 1'b0;
+            end
+        end
+    end
+
     // Read in the access phase
     assign step_shown = busy_reg ? seq_step : `CPO_BIST_ST_IDLE;
+    assign first_shown = fail_stale_reg ? {`CPO_BIST_CHAIN_IDX_W{1'b0}} : fail_first;
+    assign count_shown = fail_stale_reg ? {`CPO_BIST_CHAIN_CNT_W{1'b0}} : fail_count;
+    assign patterns_shown = patterns_stale_reg ? {PATTERNS_W{1'b0}} : patterns_done;
 
     always @(*) begin
         read_data = {DATA_W{1'b0}};
@@ -506,10 +535,10 @@ module cpo_bist_regs (
                 read_data[TIMEOUT_OFFLINE_LSB+:TMO_W] = tmo_offline_written_reg;
                 read_data[TIMEOUT_FETCH_LSB+:TMO_W]   = tmo_fetch_written_reg;
             end
-            `CPO_BIST_REG_PATTERNS_DONE: read_data[PATTERNS_W-1:0] = patterns_done;
+            `CPO_BIST_REG_PATTERNS_DONE: read_data[PATTERNS_W-1:0] = patterns_shown;
             `CPO_BIST_REG_FAIL_CHAIN: begin
-                read_data[FAIL_FIRST_LSB+:`CPO_BIST_CHAIN_IDX_W] = fail_first;
-                read_data[FAIL_COUNT_LSB+:`CPO_BIST_CHAIN_CNT_W] = fail_count;
+                read_data[FAIL_FIRST_LSB+:`CPO_BIST_CHAIN_IDX_W] = first_shown;
+                read_data[FAIL_COUNT_LSB+:`CPO_BIST_CHAIN_CNT_W] = count_shown;
             end
             `CPO_BIST_REG_SIG_LO: read_data = signature[HALF_W-1:0];
             `CPO_BIST_REG_SIG_HI: read_data = signature[STATE_W-1:HALF_W];
