@@ -408,8 +408,9 @@ Addresses wrap at 2^40.
 Pattern fetch
 ~~~~~~~~~~~~~
 
-In deterministic mode the controller starts reading at E0 and stops when the
-last beat has been asked for, or at the end cause of the test. It reads the
+In deterministic mode the controller asks for the first burst no earlier than
+E0 and no later than E0 + 32, and stops when the last beat has been asked for,
+or at the end cause of the test. It reads the
 beats in address order, each once, in INCR bursts. A burst ends at the next
 128-byte boundary or at the last beat of the string, whichever comes first, so
 it has 1 to 8 beats and never crosses a 4 KB boundary. Several bursts can be
@@ -423,7 +424,9 @@ stall. With DIVIDER 1, a first beat returned within 256 cycles of its
 address and one beat a cycle after it, no step after the first waits.
 
 A step that has waited FETCH_TIMEOUT cycles (2 to the power of TIMEOUT.FETCH,
-8 to 20) ends the test with result FETCH_TIMEOUT. A response with RRESP SLVERR
+8 to 20) ends the test with result FETCH_TIMEOUT. The first step's wait counts
+too, and it includes the first burst's latency, so FETCH_TIMEOUT must exceed
+the fabric's first-beat latency by at least 64 cycles. A response with RRESP SLVERR
 or DECERR ends the test with result FETCH_ERROR. In both cases no further
 burst is asked for, data already buffered is dropped, and the beats still
 outstanding are taken and dropped. A test ends only when no burst is
