@@ -21,6 +21,7 @@ include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
 include tools/equiv.mk tools/gls.mk
+include tools/bist.mk dv/bist/bist.mk
 include dv/coverage/coverage.mk
 include formal/formal.mk
 
@@ -75,8 +76,9 @@ lint-bist-verilator:
 
 # Slang waivers of the logic BIST controller:
 #   arith-op-mismatch: a slice index times a width macro (integer) selects a packed lane, as intended
-#   unused-port: PPROT and RID are accepted and ignored, because every register is open to every
-#   master and every read response belongs to the one ID the controller uses
+#   unused-port: PPROT, RID and RLAST are accepted and ignored, because every register is open to
+#   every master, every read response belongs to the one ID the controller uses, and the fetch
+#   unit counts the beats of each burst itself
 BIST_SLANG_FLAGS := -Weverything -Werror -Wno-arith-op-mismatch -Wno-unused-port
 
 lint-bist-slang:
@@ -85,7 +87,8 @@ lint-bist-slang:
 	@echo "lint: slang passed on the logic BIST controller"
 
 # Self-checking tests
-test: test-sim test-gate-sim test-verilator test-gate test-icarus fault-copies
+test: test-sim test-gate-sim test-verilator test-gate test-icarus fault-copies \
+    test-bist-sim test-bist-verilator test-bist-icarus
 
 # Verilator runs every test on the coverage builds (dv/coverage/coverage.mk), so that
 # make coverage reuses these runs instead of building and running everything again
