@@ -83,6 +83,6 @@ coverage-report:
 	python3 dv/coverage/coverage_report.py --data-dir $(COV_DATA) \
 	    --log-dir top=$(BUILD)/logs/cov-top --log-dir gate=$(BUILD)/logs/cov-gate \
 	    --merged $(COV_MERGED) --rtl-list $(RTL_F) --exclusions $(COV_EXCLUSIONS) \
-	    --plan dv/tb/tb_cov.sv --known-misses dv/coverage/known_misses --checkers dv/sva \
+	    --plan dv/tb/tb_cov.sv --known-misses dv/coverage/known_misses --checkers $(SVA_F) \
 	    --target $(COV_TARGET) --report $(COV_REPORT) \
 	    --merge-tool $(VERILATOR_COVERAGE)

@@ -149,12 +149,14 @@ def point_name(file_name, line):
     return re.sub(r"^cover property \(@\(posedge clk\)\s*(rst_n &&)?\s*", "", text)[:70]
 
 
-def checker_points(folder):
-    """Every labelled cover property of the checkers, as (file, label)."""
+def checker_points(list_path):
+    """Every labelled cover property of the checkers in a file list, as (file, label)."""
     points = set()
-    files = sorted(glob.glob(os.path.join(folder, "*.sv")))
+    with open(list_path) as handle:
+        files = [line.strip() for line in handle
+                 if line.strip() and not line.strip().startswith(("+", "-", "#", "//"))]
     if not files:
-        raise CoverageError(f"no checker sources in {folder}")
+        raise CoverageError(f"no checker sources in {list_path}")
     for file_name in files:
         with open(file_name, errors="replace") as handle:
             source = handle.read().split("\n")
@@ -212,7 +214,7 @@ def main():
     parser.add_argument("--known-misses", default="",
                         help="cover points allowed to miss, one a line with its reason")
     parser.add_argument("--checkers", default="",
-                        help="folder of the bound checkers, whose every cover point must be hit")
+                        help="file list of the bound checkers, whose every cover point must be hit")
     parser.add_argument("--target", type=float, required=True)
     parser.add_argument("--report", required=True)
     parser.add_argument("--groups", type=int, default=10)
