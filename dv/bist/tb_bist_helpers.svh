@@ -322,8 +322,54 @@ task automatic report_figures;
       if (s_mode == `CPO_BIST_MODE_DET && mem.bursts != 0 && mem.next_beat != ref_beats)
         tb_error("the fetch did not read exactly the beats of the stream");
     end
+    if (s_mode == `CPO_BIST_MODE_DET && mon_entered && mem.bursts != 0) begin
+      $display("measured: first burst asked for %0d cycles after E0", mem.first_ar_cycle - mon_e0);
+      if (mem.first_ar_cycle < mon_e0 || mem.first_ar_cycle > mon_e0 + 32)
+        tb_error("the first burst was not asked for from E0 to E0 + 32");
+    end
     if (mon_chain && want_complete)
       $display("measured: chain test started %0d cycles after the ENTER settle", mon_enter_gap);
+  end
+endtask
+
+// Settings as the registers must read them back
+task automatic expect_settings;
+  begin
+    apb_expect(`CPO_BIST_REG_CORE, {30'd0, s_core}, 32'hFFFF_FFFF);
+    apb_expect(`CPO_BIST_REG_MODE, {27'd0, s_chain_first, 2'd0, s_mode}, 32'hFFFF_FFFF);
+    apb_expect(`CPO_BIST_REG_CAPTURE, {11'd0, s_divider, 4'd0, s_settle, 6'd0, s_pulses},
+               32'hFFFF_FFFF);
+    apb_expect(`CPO_BIST_REG_INIT, {28'd0, s_init}, 32'hFFFF_FFFF);
+    apb_expect(`CPO_BIST_REG_LENGTH, {15'd0, s_length}, 32'hFFFF_FFFF);
+    apb_expect(`CPO_BIST_REG_PATTERNS, {7'd0, s_patterns}, 32'hFFFF_FFFF);
+    apb_expect(`CPO_BIST_REG_SEED_LO, s_seed[31:0], 32'hFFFF_FFFF);
+    apb_expect(`CPO_BIST_REG_SEED_HI, s_seed[63:32], 32'hFFFF_FFFF);
+    apb_expect(`CPO_BIST_REG_MASK_LO, s_mask[31:0], 32'hFFFF_FFFF);
+    apb_expect(`CPO_BIST_REG_MASK_HI, s_mask[63:32], 32'hFFFF_FFFF);
+    apb_expect(`CPO_BIST_REG_BASE_LO, s_base[31:0], 32'hFFFF_FFFF);
+    apb_expect(`CPO_BIST_REG_BASE_HI, {24'd0, s_base[39:32]}, 32'hFFFF_FFFF);
+    apb_expect(`CPO_BIST_REG_EXPECT_LO, s_expect[31:0], 32'hFFFF_FFFF);
+    apb_expect(`CPO_BIST_REG_EXPECT_HI, s_expect[63:32], 32'hFFFF_FFFF);
+    apb_expect(`CPO_BIST_REG_TIMEOUT, {19'd0, s_fetch_log, 3'd0, s_offline_log}, 32'hFFFF_FFFF);
+  end
+endtask
+
+// Copy of the settings, to program the next test while one runs
+reg [255:0] saved_settings[0:1];
+
+task automatic save_settings;
+  begin
+    saved_settings[0] = {s_core, s_mode, s_chain_first, s_pulses, s_settle, s_divider, s_init,
+                         s_length, s_patterns, s_offline_log, s_fetch_log};
+    saved_settings[1] = {s_seed, s_mask, s_base, s_expect};
+  end
+endtask
+
+task automatic restore_settings;
+  begin
+    {s_core, s_mode, s_chain_first, s_pulses, s_settle, s_divider, s_init, s_length, s_patterns,
+     s_offline_log, s_fetch_log} = saved_settings[0];
+    {s_seed, s_mask, s_base, s_expect} = saved_settings[1];
   end
 endtask
 
@@ -375,6 +421,11 @@ localparam SVC_START = 3;
 localparam SVC_FINISH = 4;
 localparam SVC_BOOT = 5;
 localparam SVC_REF = 6;
+localparam SVC_WAIT_END = 7;
+localparam SVC_PROGRAM = 8;
+localparam SVC_READBACK = 9;
+localparam SVC_RESULTS = 10;
+localparam SVC_CLEAR = 11;
 
 reg svc_valid;
 integer svc_op;
@@ -402,6 +453,14 @@ always begin : helper_service
     SVC_FINISH: finish_test;
     SVC_BOOT: boot;
     SVC_REF: compute_ref;
+    SVC_WAIT_END: wait_end;
+    SVC_PROGRAM: program_settings;
+    SVC_READBACK: expect_settings;
+    SVC_RESULTS: begin
+      expect_results;
+      report_figures;
+    end
+    SVC_CLEAR: clear_status;
     default: fail("unknown helper request");
   endcase
   svc_valid = 1'b0;

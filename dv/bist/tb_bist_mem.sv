@@ -52,6 +52,7 @@ module tb_bist_mem (
   integer outstanding;
   integer max_outstanding;
   reg [63:0] last_ar_cycle;
+  reg [63:0] first_ar_cycle;
   reg [63:0] last_r_cycle;
   reg [63:0] error_cycle;
   reg error_sent;
@@ -94,6 +95,7 @@ module tb_bist_mem (
     outstanding = 0;
     max_outstanding = 0;
     last_ar_cycle = 64'd0;
+    first_ar_cycle = 64'd0;
     last_r_cycle = 64'd0;
     error_cycle = 64'd0;
     error_sent = 1'b0;
@@ -219,6 +221,7 @@ module tb_bist_mem (
         queue_tail = queue_tail + 1;
         outstanding = outstanding + 1;
         if (outstanding > max_outstanding) max_outstanding = outstanding;
+        if (bursts == 0) first_ar_cycle = cycle;
         bursts = bursts + 1;
         last_ar_cycle = cycle;
       end

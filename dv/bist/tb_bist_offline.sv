@@ -69,6 +69,7 @@ module tb_bist_offline (
   always @(posedge clk) begin : handshake
     integer core;
     if (!rst_n) begin
+      // Outputs take their reset values at the first edge of reset
       if (armed && offline_req !== 4'h0) report("offline_req high in reset");
       armed = 1'b1;
       offline_ack <= 4'h0;
@@ -122,6 +123,7 @@ module tb_bist_offline (
       end
       last_req = offline_req;
       last_answer = offline_ack | offline_deny;
+      armed = 1'b0;
     end
   end
 

@@ -1,7 +1,439 @@
 // Handshake, abort, fetch error and reset tests
 
+`define RES(name) `CPO_BIST_RES_``name
+
+task automatic expect_status(input [3:0] result, input busy, input pending);
+  reg [31:0] status;
+  begin
+    apb_read(`CPO_BIST_REG_STATUS, status);
+    if (status[0] !== busy || status[1] !== pending || status[11:8] !== result) begin
+      $display("[%0d] STATUS %h, expected busy %b pending %b result %0d", cycle, status, busy,
+               pending, result);
+      tb_error("STATUS differs from the expected");
+    end
+  end
+endtask
+
+task automatic wait_cycles(input integer count);
+  repeat (count) @(negedge clk);
+endtask
+
+// Exit within 4 cycles of the cause that fixed the result
+task automatic expect_exit_after(input [63:0] cause, input [8*40-1:0] what);
+  begin
+    $display("measured: X0 %0d cycles after %0s", mon_x0 - cause, what);
+    if (!mon_exited || mon_x0 < cause || mon_x0 > cause + 4)
+      tb_error("EXIT did not start within 4 cycles of the end cause");
+  end
+endtask
+
+task automatic test_deny;
+  begin
+    svc(SVC_BOOT, 0);
+    offline.answer[0] = `TB_ANSWER_DENY;
+    offline.answer_delay[0] = 25;
+    note("Chirripo-DCLS denies the request");
+    svc(SVC_RUN, `RES(DENIED));
+    $display("measured: offline_req fell %0d cycles after the deny rose",
+             mon_req_fall - mon_answer_rise);
+    if (mon_req_fall > mon_answer_rise + 2) tb_error("offline_req did not fall within 2 cycles of the deny");
+    if (mon_entered) tb_error("test mode entered after a deny");
+    offline.answer[0] = `TB_ANSWER_ACK;
+    note("the next test passes");
+    svc(SVC_RUN, `RES(PASS));
+  end
+endtask
+
+// No answer in time, then a late answer that the controller must release
+task automatic offline_timeout(input [1:0] answer);
+  begin
+    svc(SVC_BOOT, 0);
+    s_offline_log = 5'd8;
+    s_core = 2'd2;
+    offline.answer[2] = answer;
+    offline.answer_delay[2] = 420;
+    svc(SVC_PREPARE, `RES(OFFLINE_TMO));
+    svc(SVC_START, 0);
+    svc(SVC_WAIT_END, 0);
+    want_pending = 1'b1;
+    $display("measured: test ended %0d cycles after offline_req rose, timeout 256",
+             mon_irq_rise - mon_req_rise);
+    if (mon_irq_rise < mon_req_rise + 256 || mon_irq_rise > mon_req_rise + 256 + 4)
+      tb_error("the offline timeout did not end the test within 4 cycles");
+    if (offline_req[2] !== 1'b1) tb_error("offline_req fell before an answer");
+    svc(SVC_RESULTS, 0);
+
+    note("a start is refused while PENDING is set");
+    apb_write_refused(`CPO_BIST_REG_CTRL, 32'd1, 4'hF);
+    wait_cycles(4);
+    expect_status(`RES(OFFLINE_TMO), 1'b0, 1'b1);
+    apb_expect(`CPO_BIST_REG_TEST_COUNT, test_count, 32'hFFFF_FFFF);
+
+    note("the late answer is released");
+    wait (mon_answer_rise != 64'd0);
+    wait (mon_answer_fall != 64'd0);
+    $display("measured: offline_req fell %0d cycles after the late answer rose",
+             mon_req_fall - mon_answer_rise);
+    if (mon_req_fall < mon_answer_rise || mon_req_fall > mon_answer_rise + 2)
+      tb_error("offline_req did not fall within 2 cycles of the late answer");
+    if (mon_entered) tb_error("test mode entered after an offline timeout");
+    wait_cycles(4);
+    expect_status(`RES(OFFLINE_TMO), 1'b0, 1'b0);
+    svc(SVC_CLEAR, 0);
+
+    note("the next test passes");
+    offline.answer[2] = `TB_ANSWER_ACK;
+    offline.answer_delay[2] = 9;
+    s_offline_log = 5'd20;
+    svc(SVC_RUN, `RES(PASS));
+  end
+endtask
+
+// An error response with bursts outstanding at long latency, then an immediate second test
+task automatic test_fetch_error;
+  begin
+    svc(SVC_BOOT, 0);
+    s_mode = `CPO_BIST_MODE_DET;
+    s_length = 17'd120;
+    set_all_lengths(0, 120);
+    s_patterns = 25'd8;
+    mem.first_latency = 200;
+    mem.error_enable = 1'b1;
+    mem.error_address = s_base + 40'h1A0;
+    mem.error_resp = 2'b10;
+    note("SLVERR on beat 26 with bursts outstanding at 200-cycle latency");
+    svc(SVC_PREPARE, `RES(FETCH_ERROR));
+    svc(SVC_START, 0);
+    svc(SVC_WAIT_END, 0);
+    $display("measured: %0d bursts asked for, at most %0d outstanding, %0d after the error",
+             mem.bursts, mem.max_outstanding, mem.ar_after_error);
+    if (mem.ar_after_error != 0) tb_error("a burst was asked for after the error response");
+    expect_exit_after(mem.error_cycle, "the error response");
+    svc(SVC_RESULTS, 0);
+    svc(SVC_CLEAR, 0);
+
+    note("DECERR on the first beat");
+    mem.error_address = s_base;
+    mem.error_resp = 2'b11;
+    s_chain_first = 1'b0;
+    svc(SVC_PREPARE, `RES(FETCH_ERROR));
+    svc(SVC_START, 0);
+    svc(SVC_WAIT_END, 0);
+    if (mem.ar_after_error != 0) tb_error("a burst was asked for after the error response");
+    expect_exit_after(mem.error_cycle, "the error response");
+    svc(SVC_RESULTS, 0);
+    svc(SVC_CLEAR, 0);
+
+    note("an immediate second test passes");
+    mem.error_enable = 1'b0;
+    mem.first_latency = 30;
+    s_base = s_base + 40'h1_0000;
+    svc(SVC_RUN, `RES(PASS));
+  end
+endtask
+
+// A first step that waits past the fetch timeout with bursts still outstanding
+task automatic test_fetch_timeout;
+  begin
+    svc(SVC_BOOT, 0);
+    s_mode = `CPO_BIST_MODE_DET;
+    s_chain_first = 1'b0;
+    s_length = 17'd120;
+    set_all_lengths(0, 120);
+    s_patterns = 25'd8;
+    s_fetch_log = 5'd8;
+    mem.first_latency = 700;
+    note("first beat 700 cycles after its address, fetch timeout 256");
+    svc(SVC_PREPARE, `RES(FETCH_TMO));
+    svc(SVC_START, 0);
+    svc(SVC_WAIT_END, 0);
+    $display("measured: exit %0d cycles after E0, %0d bursts outstanding at most, last beat %0d cycles before the end",
+             mon_x0 - mon_e0, mem.max_outstanding, mon_irq_rise - mem.last_r_cycle);
+    if (mon_x0 < mon_e0 + 256 || mon_x0 > mon_e0 + s_settle + 256 + 64)
+      tb_error("the fetch timeout did not end the test at its setting");
+    if (mem.last_ar_cycle > mon_x0) tb_error("a burst was asked for after the fetch timeout");
+    svc(SVC_RESULTS, 0);
+    svc(SVC_CLEAR, 0);
+
+    note("a step waiting in the middle of a load");
+    mem.first_latency = 20;
+    mem.latency_mode = `TB_LAT_FIXED;
+    s_base = s_base + 40'h2_0000;
+    s_chain_first = 1'b1;
+    svc(SVC_PREPARE, `RES(FETCH_TMO));
+    mem.error_enable = 1'b0;
+    svc(SVC_START, 0);
+    wait (mem.bursts >= 2);
+    mem.first_latency = 900;
+    svc(SVC_WAIT_END, 0);
+    if (mem.last_ar_cycle > mon_x0) tb_error("a burst was asked for after the fetch timeout");
+    svc(SVC_RESULTS, 0);
+    svc(SVC_CLEAR, 0);
+
+    note("an immediate second test passes");
+    mem.first_latency = 30;
+    s_fetch_log = 5'd12;
+    s_base = s_base + 40'h1_0000;
+    svc(SVC_RUN, `RES(PASS));
+  end
+endtask
+
+// Abort in one step, then a test that passes
+task automatic abort_in(input integer step);
+  begin
+    svc(SVC_BOOT, 0);
+    s_mode = `CPO_BIST_MODE_DET;
+    s_length = 17'd48;
+    set_all_lengths(0, 48);
+    s_settle = 4'd15;
+    s_init = 4'd2;
+    offline.answer_delay[0] = 60;
+    svc(SVC_PREPARE, `RES(ABORTED));
+    if (step == `CPO_BIST_ST_OFFLINE) want_entered = 1'b0;
+    svc(SVC_START, 0);
+    case (step)
+      `CPO_BIST_ST_OFFLINE: wait (mon_req_rise != 64'd0 && cycle > mon_req_rise + 10);
+      `CPO_BIST_ST_ENTER: wait (mon_entered);
+      `CPO_BIST_ST_CHAIN: wait (mon_segment == SEG_CHAIN && mon_seg_strobes > 30);
+      `CPO_BIST_ST_LOAD: wait (mon_loads == 1 && mon_segment == SEG_LOAD && mon_seg_strobes > 10);
+      `CPO_BIST_ST_CAPTURE: wait (mon_loads == 2 && mon_in_capture);
+      default: wait (mon_segment == SEG_UNLOAD && mon_seg_strobes > 5);
+    endcase
+    apb_write(`CPO_BIST_REG_CTRL, 32'd2);
+    $display("[%0d] abort written in step %0d", apb_cycle, step);
+    svc(SVC_WAIT_END, 0);
+    if (step == `CPO_BIST_ST_OFFLINE) begin
+      if (mon_entered) tb_error("test mode entered after an abort in OFFLINE");
+      $display("measured: offline_req fell %0d cycles after the ack rose",
+               mon_req_fall - mon_answer_rise);
+      if (mon_req_fall > mon_answer_rise + 2) tb_error("the ack was not released at once");
+    end else begin
+      expect_exit_after(apb_cycle, "the abort");
+      if (s_mode == `CPO_BIST_MODE_DET && mem.last_ar_cycle > mon_x0)
+        tb_error("a burst was asked for after the abort");
+    end
+    svc(SVC_RESULTS, 0);
+    svc(SVC_CLEAR, 0);
+    note("the next test passes");
+    offline.answer_delay[0] = 8;
+    s_base = s_base + 40'h1_0000;
+    svc(SVC_RUN, `RES(PASS));
+  end
+endtask
+
+// Aborts after the result is fixed, in EXIT and ONLINE, have no effect
+task automatic test_abort_late;
+  begin
+    svc(SVC_BOOT, 0);
+    offline.release_delay[0] = 12;
+    note("abort in EXIT");
+    svc(SVC_PREPARE, `RES(PASS));
+    svc(SVC_START, 0);
+    wait (mon_exited && cycle > mon_x0 + 3);
+    apb_write(`CPO_BIST_REG_CTRL, 32'd2);
+    svc(SVC_WAIT_END, 0);
+    svc(SVC_RESULTS, 0);
+    svc(SVC_CLEAR, 0);
+    note("abort in ONLINE");
+    svc(SVC_PREPARE, `RES(PASS));
+    svc(SVC_START, 0);
+    wait (mon_req_fall != 64'd0);
+    apb_write(`CPO_BIST_REG_CTRL, 32'd2);
+    svc(SVC_WAIT_END, 0);
+    svc(SVC_RESULTS, 0);
+    svc(SVC_CLEAR, 0);
+    note("abort in EXIT of a failing test keeps its result");
+    set_fault(0, 0, `TB_FAULT_STUCK_CHAIN, 3, 0, 1'b1);
+    svc(SVC_PREPARE, `RES(CHAIN_FAIL));
+    svc(SVC_START, 0);
+    wait (mon_exited);
+    apb_write(`CPO_BIST_REG_CTRL, 32'd2);
+    svc(SVC_WAIT_END, 0);
+    svc(SVC_RESULTS, 0);
+    svc(SVC_CLEAR, 0);
+  end
+endtask
+
+// Aborts in the last cycles of a test, up to the cycle in which busy falls
+task automatic test_abort_end_cycle;
+  reg [63:0] length;
+  reg [63:0] back;
+  begin
+    svc(SVC_BOOT, 0);
+    s_chain_first = 1'b0;
+    note("a reference run sets the end cycle");
+    svc(SVC_RUN, `RES(PASS));
+    length = mon_irq_rise - mon_start;
+    for (back = 4; back > 0; back = back - 1) begin
+      $display("[%0d] abort %0d cycles before the cycle in which busy falls", cycle, back - 1);
+      svc(SVC_PREPARE, `RES(PASS));
+      svc(SVC_START, 0);
+      apb_when = mon_start + length - (back - 1);
+      apb_write(`CPO_BIST_REG_CTRL, 32'd2);
+      if (apb_cycle != mon_start + length - (back - 1)) tb_error("the abort missed its cycle");
+      svc(SVC_WAIT_END, 0);
+      if (mon_irq_rise - mon_start != length) tb_error("the test length changed between runs");
+      svc(SVC_RESULTS, 0);
+      svc(SVC_CLEAR, 0);
+    end
+  end
+endtask
+
+// Abort with bursts outstanding at long latency, then an immediate second test
+task automatic test_abort_bursts;
+  begin
+    svc(SVC_BOOT, 0);
+    s_mode = `CPO_BIST_MODE_DET;
+    s_chain_first = 1'b0;
+    s_length = 17'd200;
+    set_all_lengths(0, 200);
+    s_patterns = 25'd4;
+    mem.first_latency = 200;
+    svc(SVC_PREPARE, `RES(ABORTED));
+    svc(SVC_START, 0);
+    wait (mem.outstanding >= 2 && mon_loads == 0 && mon_seg_strobes > 0);
+    $display("[%0d] abort with %0d bursts outstanding", cycle, mem.outstanding);
+    apb_write(`CPO_BIST_REG_CTRL, 32'd2);
+    svc(SVC_WAIT_END, 0);
+    expect_exit_after(apb_cycle, "the abort");
+    svc(SVC_RESULTS, 0);
+    svc(SVC_CLEAR, 0);
+    note("an immediate second test passes");
+    s_base = s_base + 40'h40_0000;
+    mem.first_latency = 40;
+    svc(SVC_RUN, `RES(PASS));
+  end
+endtask
+
+task automatic test_abort_idle;
+  begin
+    svc(SVC_BOOT, 0);
+    svc(SVC_RUN, `RES(PASS));
+    note("abort while idle");
+    apb_write(`CPO_BIST_REG_CTRL, 32'd2);
+    wait_cycles(20);
+    expect_status(`RES(PASS), 1'b0, 1'b0);
+    apb_expect(`CPO_BIST_REG_TEST_COUNT, test_count, 32'hFFFF_FFFF);
+    apb_expect(`CPO_BIST_REG_IRQ_STATUS, 32'd0, 32'hFFFF_FFFF);
+    if (offline_req !== 4'd0) tb_error("an abort while idle raised offline_req");
+  end
+endtask
+
+// START while busy, and START with ABORT in one write
+task automatic test_start_busy;
+  begin
+    svc(SVC_BOOT, 0);
+    note("start and abort in one write while idle");
+    apb_write_refused(`CPO_BIST_REG_CTRL, 32'd3, 4'hF);
+    wait_cycles(10);
+    if (offline_req !== 4'd0) tb_error("a refused start raised offline_req");
+    expect_status(`RES(NONE), 1'b0, 1'b0);
+    note("start while busy");
+    svc(SVC_PREPARE, `RES(PASS));
+    svc(SVC_START, 0);
+    wait (mon_entered);
+    apb_write_refused(`CPO_BIST_REG_CTRL, 32'd1, 4'hF);
+    note("start and abort in one write while busy");
+    apb_write_refused(`CPO_BIST_REG_CTRL, 32'd3, 4'hF);
+    svc(SVC_FINISH, 0);
+  end
+endtask
+
+// Settings written during a test change only the next one
+task automatic test_settings_mid_test;
+  begin
+    svc(SVC_BOOT, 0);
+    s_length = 17'd24;
+    set_all_lengths(0, 24);
+    set_all_lengths(1, 17);
+    svc(SVC_PREPARE, `RES(PASS));
+    svc(SVC_START, 0);
+    save_settings;
+    s_core = 2'd1;
+    s_mode = `CPO_BIST_MODE_DET;
+    s_chain_first = 1'b0;
+    s_pulses = 2'd2;
+    s_settle = 4'd5;
+    s_divider = 5'd3;
+    s_init = 4'd4;
+    s_length = 17'd17;
+    s_patterns = 25'd3;
+    s_seed = next_random();
+    s_mask = next_random();
+    s_base = s_base + 40'h7_7000;
+    s_expect = next_random();
+    s_offline_log = 5'd19;
+    s_fetch_log = 5'd18;
+    note("every setting written during the test");
+    svc(SVC_PROGRAM, 0);
+    svc(SVC_READBACK, 0);
+    if (!mon_active || mon_exited) tb_error("the test ended before the writes were checked");
+    restore_settings;
+    svc(SVC_FINISH, 0);
+    note("the next test takes the written settings");
+    s_core = 2'd1;
+    s_mode = `CPO_BIST_MODE_DET;
+    s_chain_first = 1'b0;
+    s_pulses = 2'd2;
+    s_settle = 4'd5;
+    s_divider = 5'd3;
+    s_init = 4'd4;
+    s_length = 17'd17;
+    s_patterns = 25'd3;
+    svc(SVC_RUN, `RES(PASS));
+  end
+endtask
+
+// Reset in mid-test, with a transfer whose setup phase is in cycle 0
+task automatic test_reset_mid_test;
+  begin
+    svc(SVC_BOOT, 0);
+    s_mode = `CPO_BIST_MODE_DET;
+    s_length = 17'd100;
+    set_all_lengths(0, 100);
+    s_patterns = 25'd12;
+    mem.first_latency = 150;
+    svc(SVC_PREPARE, `RES(PASS));
+    svc(SVC_START, 0);
+    wait ((mon_loads >= 1 && mem.outstanding > 0) || mon_exited);
+    if (mon_exited) tb_error("no burst was outstanding in a load");
+    note("reset with bursts outstanding in a load");
+    reset_with_read(`CPO_BIST_REG_ID, `CPO_BIST_ID_VALUE);
+    expect_reset_values;
+    note("the next test passes");
+    s_base = s_base + 40'h1_0000;
+    svc(SVC_RUN, `RES(PASS));
+    note("reset during the exit");
+    svc(SVC_PREPARE, `RES(PASS));
+    svc(SVC_START, 0);
+    wait (mon_exited && cycle > mon_x0 + 10);
+    reset_with_read(`CPO_BIST_REG_STATUS, 32'd0);
+    expect_reset_values;
+    svc(SVC_RUN, `RES(PASS));
+  end
+endtask
+
 task automatic run_ctrl_test(output found);
   begin
-    found = 1'b0;
+    found = 1'b1;
+    if (test_name == "deny") test_deny;
+    else if (test_name == "offline_timeout_ack") offline_timeout(`TB_ANSWER_ACK);
+    else if (test_name == "offline_timeout_deny") offline_timeout(`TB_ANSWER_DENY);
+    else if (test_name == "fetch_error") test_fetch_error;
+    else if (test_name == "fetch_timeout") test_fetch_timeout;
+    else if (test_name == "abort_offline") abort_in(`CPO_BIST_ST_OFFLINE);
+    else if (test_name == "abort_enter") abort_in(`CPO_BIST_ST_ENTER);
+    else if (test_name == "abort_chain") abort_in(`CPO_BIST_ST_CHAIN);
+    else if (test_name == "abort_load") abort_in(`CPO_BIST_ST_LOAD);
+    else if (test_name == "abort_capture") abort_in(`CPO_BIST_ST_CAPTURE);
+    else if (test_name == "abort_unload") abort_in(`CPO_BIST_ST_UNLOAD);
+    else if (test_name == "abort_late") test_abort_late;
+    else if (test_name == "abort_end_cycle") test_abort_end_cycle;
+    else if (test_name == "abort_bursts") test_abort_bursts;
+    else if (test_name == "abort_idle") test_abort_idle;
+    else if (test_name == "start_busy") test_start_busy;
+    else if (test_name == "settings_mid_test") test_settings_mid_test;
+    else if (test_name == "reset_mid_test") test_reset_mid_test;
+    else found = 1'b0;
   end
 endtask

@@ -291,6 +291,33 @@ module tb_bist;
     end
   end
 
+  // Outputs in reset and in the first cycles after it
+  reg reset_edge_seen;
+  initial reset_edge_seen = 1'b0;
+
+  always @(posedge clk) begin : reset_monitor
+    if (!rst_n) begin
+      if (reset_edge_seen &&
+          (offline_req !== 4'd0 || m_axi_arvalid !== 1'b0 || m_axi_rready !== 1'b0 ||
+           s_apb_pready !== 1'b0 || irq_o !== 1'b0 || fault_o !== `CPO_BIST_FAULT_OK)) begin
+        $display("[%0d] in reset: offline_req %b ARVALID %b RREADY %b PREADY %b irq_o %b fault_o %b",
+                 cycle, offline_req, m_axi_arvalid, m_axi_rready, s_apb_pready, irq_o, fault_o);
+        tb_error("an output differs from its reset value in reset");
+      end
+      reset_edge_seen = 1'b1;
+    end else begin
+      if (reset_edge_seen && cycle == 64'd0 && (m_axi_rready !== 1'b0 || s_apb_pready !== 1'b0))
+        tb_error("RREADY or PREADY high in cycle 0");
+      if (cycle >= 64'd1 && s_apb_pready !== 1'b1) tb_error("PREADY low after cycle 0");
+      if (cycle >= 64'd1) reset_edge_seen = 1'b0;
+      if (fault_o !== `CPO_BIST_FAULT_OK && fault_o !== `CPO_BIST_FAULT_RAISED)
+        tb_error("fault_o is not a dual-rail code");
+      if (^{offline_req, m_axi_arvalid, irq_o, core_test_mode, core_scan_en, core_clk_en,
+            core_reset} === 1'bx)
+        tb_error("an unknown value on a control output");
+    end
+  end
+
   // Watchdog
   always @(posedge clk) begin : watchdog
     if (cycle > WATCHDOG_TOTAL) fail("watchdog, the test ran past 3000000 cycles");
