@@ -5,3 +5,4 @@ dv/sva/cpo_bist_fetch_sva.sv
 dv/sva/cpo_bist_stim_sva.sv
 dv/sva/cpo_bist_resp_sva.sv
 dv/sva/cpo_bist_regs_sva.sv
+dv/sva/cpo_bist_top_sva.sv
