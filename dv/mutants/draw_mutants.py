@@ -15,7 +15,8 @@ CONTROL_WORDS = re.compile(
     r"\b(if|case)\b|state|phase|valid|ready|_req|_ack|ptr|count|full|empty|done|start|busy|"
     r"_en\b|pending|grant|lock|commit|discard|retry|timeout")
 
-# Fixed operator list, tried in this order from a drawn starting point
+# Fixed operator list, tried in this order from a drawn starting point. A sized one (1'b1) becomes
+# 2'd2, because 2'b1 would keep its value.
 OPERATORS = [
     ("eq-to-ne", r"==", "!="),
     ("ne-to-eq", r"!=", "=="),
@@ -27,7 +28,8 @@ OPERATORS = [
     ("drop-logical-not", r"!(?=[\w(])", ""),
     ("lt-to-le", r"(?<=[\w)\]]) < (?=[\w(])", " <= "),
     ("gt-to-ge", r"(?<=[\w)\]]) > (?=[\w(])", " >= "),
-    ("plus-one-to-two", r"\+ 1(?=\b|'d1)", "+ 2"),
+    ("plus-one-to-two", r"\+ 1(?:'[bdh]1)?(?![\w'])",
+     lambda match: "+ 2'd2" if "'" in match[0] else "+ 2"),
     ("bitand-to-bitor", r"(?<![&])&(?![&])", "|"),
     ("xor-to-and", r"\^", "&"),
 ]
