@@ -29,6 +29,8 @@ MUTANT_TOP_RUN = $(SIM_TOOL) sim --cache {work}/cache -I{rtl} -Idv/tb -f {rtl_f}
     --top tb_top --seed 1 +TEST={test} +SEED=1
 MUTANT_GATE_RUN = $(SIM_TOOL) sim --cache {work}/cache -I{rtl} -f {gate_f} --top tb_gate --seed 1 \
     +TEST={test} +SEED=1
+MUTANT_BIST_RUN = $(SIM_TOOL) sim --cache {work}/cache -I{rtl} -Idv/bist -f {bist_rtl_f} -f $(BIST_SVA_F) \
+    -f $(BIST_TB_F) --top tb_bist --seed 1 +TEST={test} +SEED=1
 SIM_GATE_RUN = $(SIM_TOOL) sim --cache $(BUILD)/sim-gate-cache -Irtl -f $(GATE_TB_F) --top tb_gate --seed {seed}
 
 # Gate and top-level tests with the formal properties bound as SVA
