@@ -25,7 +25,7 @@ include tools/bist.mk dv/bist/bist.mk
 include dv/coverage/coverage.mk
 include formal/formal.mk
 
-.PHONY: all lint test elab mutants mutants-draw model clean format format-check \
+.PHONY: all lint test elab mutants mutants-bist mutants-draw model clean format format-check \
         lint-verilator lint-slang lint-bist-verilator lint-bist-slang test-verilator test-icarus test-sim test-gate test-gate-sim \
         fault-copies review-faults review-faults-bare
 
@@ -148,7 +148,17 @@ elab: | $(BUILD)
 # Planted faults, applied to a copy
 mutants: | $(BUILD)
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --enabled dv/mutants/enabled.txt \
-	    --work $(BUILD)/mutants --jobs $(JOBS) --top-run "$(MUTANT_TOP_RUN)" --gate-run "$(MUTANT_GATE_RUN)"
+	    --work $(BUILD)/mutants --jobs $(JOBS) --top-run "$(MUTANT_TOP_RUN)" --gate-run "$(MUTANT_GATE_RUN)" \
+	    --bist-run "$(MUTANT_BIST_RUN)"
+
+# Planted faults of the logic BIST controller, whether or not their units are listed (outside CI)
+BIST_MUTANT_UNITS := cpo_bist_seq cpo_bist_occ cpo_bist_port cpo_bist_stim cpo_bist_resp cpo_bist_fetch \
+    cpo_bist_regs
+
+mutants-bist: | $(BUILD)
+	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --enabled dv/mutants/enabled.txt \
+	    --units "$(BIST_MUTANT_UNITS)" --work $(BUILD)/mutants-bist --jobs $(JOBS) \
+	    --top-run "$(MUTANT_TOP_RUN)" --gate-run "$(MUTANT_GATE_RUN)" --bist-run "$(MUTANT_BIST_RUN)"
 
 mutants-draw:
 	python3 dv/mutants/draw_mutants.py --table dv/mutants/mutants.tsv

@@ -15,6 +15,13 @@ MITER_LIMIT = 600
 # Test columns that name a proof rather than a simulation
 PROOFS = ("eqy:", "sby:")
 
+# File lists that each bench reads, pointed at the mutant's copy
+BENCH_LISTS = {
+    "top": [("rtl/cpo_top.f", "rtl_f")],
+    "gate": [("dv/unit/gate/tb.f", "gate_f")],
+    "bist": [("rtl/cpo_bist_top.f", "bist_rtl_f")],
+}
+
 
 def read_table(path):
     rows = []
@@ -132,15 +139,17 @@ def run_row(row, work, timeout, templates, mutate=True):
         return prove_row(ident, test, rtl_copy, folder, timeout, moved)
     if bench == "sby" and test:
         return miter_row(ident, test, rtl_copy, folder, timeout, moved)
-    if bench not in ("top", "gate") or not test:
+    if bench not in BENCH_LISTS or not test:
         return ident, "NO-TEST", f"test column '{row['test']}' names no bench and test"
-    for list_path in ("rtl/cpo_top.f", "dv/unit/gate/tb.f"):
+    if not template:
+        return ident, "NO-TEST", f"no run command was given for the {bench} bench"
+    lists = {}
+    for list_path, key in BENCH_LISTS[bench]:
         copy = os.path.join(folder, os.path.basename(list_path) + ".mut")
         with open(copy, "w") as handle:
             handle.write("\n".join(file_list(list_path, rtl_copy)) + "\n")
-    command = template.format(rtl=rtl_copy, rtl_f=os.path.join(folder, "cpo_top.f.mut"),
-                              gate_f=os.path.join(folder, "tb.f.mut"), work=folder,
-                              bench=bench, test=test)
+        lists[key] = copy
+    command = template.format(rtl=rtl_copy, work=folder, bench=bench, test=test, **lists)
     try:
         run = subprocess.run(command, shell=True, stdout=subprocess.PIPE,
                              stderr=subprocess.STDOUT, timeout=timeout)
@@ -226,12 +235,16 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", default="")
     parser.add_argument("--all", action="store_true", help="run the rows of every unit")
+    parser.add_argument("--units", default="", help="run the rows of these units, listed or not")
     parser.add_argument("--top-run", required=True, help="command for a top-level test")
     parser.add_argument("--gate-run", required=True, help="command for a gate unit test")
+    parser.add_argument("--bist-run", default="", help="command for a logic BIST controller test")
     args = parser.parse_args()
 
     with open(args.enabled) as handle:
         enabled = {line.split("#")[0].strip() for line in handle if line.split("#")[0].strip()}
+    if args.units:
+        enabled = set(args.units.replace(",", " ").split())
     rows = [row for row in read_table(args.table) if args.all or row["unit"] in enabled]
     if args.only:
         rows = [row for row in rows if row["id"] in args.only.split(",")]
@@ -239,7 +252,7 @@ def main():
         print("mutants: no row belongs to an enabled unit")
         return 1
     os.makedirs(args.work, exist_ok=True)
-    templates = {"top": args.top_run, "gate": args.gate_run}
+    templates = {"top": args.top_run, "gate": args.gate_run, "bist": args.bist_run}
 
     # Run every named test once on the unchanged design first
     baseline = {}
