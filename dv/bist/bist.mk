@@ -7,13 +7,13 @@ BIST_TESTS := dv/bist/tests.txt
 BIST_KNOWN := dv/bist/known_issues.txt
 BIST_SMOKE := dv/bist/smoke.txt
 BIST_VL_DIR := $(BUILD)/bist-vl
-BIST_COV_DATA := $(BUILD)/cov-data
+BIST_COV_DATA := $(BUILD)/cov-data-bist
 BIST_VL_FLAGS := --coverage-line --coverage-user --unroll-count 4 --output-split 3000 --output-split-cfuncs 300
 
-# The bound checkers join the simulator and Verilator builds once their list exists
-BIST_SVA_ARGS = $(if $(wildcard $(BIST_SVA_F)),-f $(BIST_SVA_F))
+# Bound checkers of the simulator and Verilator builds
+BIST_SVA_ARGS = -f $(BIST_SVA_F)
 
-BIST_SOURCES := $(shell cat $(BIST_RTL_F) $(BIST_TB_F) $(wildcard $(BIST_SVA_F)) 2>/dev/null | \
+BIST_SOURCES := $(shell cat $(BIST_RTL_F) $(BIST_TB_F) $(BIST_SVA_F) 2>/dev/null | \
     grep -v '^[-+]') $(wildcard rtl/cpo_bist*.vh dv/bist/*.svh)
 
 ICARUS_BIST_TESTS = $(shell grep -v '^\#' $(BIST_SMOKE) 2>/dev/null | sed 's/\#.*//' | \

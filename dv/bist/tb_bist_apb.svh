@@ -18,39 +18,61 @@ task automatic apb_idle;
   end
 endtask
 
-// One transfer. With apb_when set, its access phase falls in that cycle.
+// One transfer. With apb_when set, its access phase falls in that cycle. Every transfer runs
+// in the driver process, because a task body inlined at each call site made the compiled
+// testbench too large.
+reg apb_cmd_valid;
+reg apb_cmd_write;
+reg [11:0] apb_cmd_address;
+reg [31:0] apb_cmd_data;
+reg [3:0] apb_cmd_strobes;
+
+initial apb_cmd_valid = 1'b0;
+
 task automatic apb_access(input write, input [11:0] address, input [31:0] data,
                           input [3:0] strobes);
-  integer waits;
   begin
-    @(negedge clk);
-    while (apb_when != 64'd0 && cycle + 64'd1 < apb_when) @(negedge clk);
-    apb_when = 64'd0;
-    s_apb_psel = 1'b1;
-    s_apb_penable = 1'b0;
-    s_apb_pwrite = write;
-    s_apb_paddr = address;
-    s_apb_pwdata = write ? data : 32'hDEAD_BEEF;
-    s_apb_pstrb = write ? strobes : 4'h0;
-    @(negedge clk);
-    s_apb_penable = 1'b1;
-    @(posedge clk);
-    waits = 0;
-    while (s_apb_pready !== 1'b1) begin
-      waits = waits + 1;
-      if (waits == 1) tb_error("PREADY low in an access phase");
-      if (waits > 16) fail("APB transfer never completed");
-      @(posedge clk);
-    end
-    apb_rdata = s_apb_prdata;
-    apb_err = s_apb_pslverr;
-    apb_cycle = cycle;
-    if (^{s_apb_prdata, s_apb_pslverr} === 1'bx) tb_error("unknown PRDATA or PSLVERR");
-    @(negedge clk);
-    s_apb_psel = 1'b0;
-    s_apb_penable = 1'b0;
+    while (apb_cmd_valid === 1'b1) @(apb_cmd_valid);
+    apb_cmd_write = write;
+    apb_cmd_address = address;
+    apb_cmd_data = data;
+    apb_cmd_strobes = strobes;
+    apb_cmd_valid = 1'b1;
+    wait (apb_cmd_valid === 1'b0);
   end
 endtask
+
+always begin : apb_driver
+  integer waits;
+  wait (apb_cmd_valid === 1'b1);
+  @(negedge clk);
+  while (apb_when != 64'd0 && cycle + 64'd1 < apb_when) @(negedge clk);
+  apb_when = 64'd0;
+  s_apb_psel = 1'b1;
+  s_apb_penable = 1'b0;
+  s_apb_pwrite = apb_cmd_write;
+  s_apb_paddr = apb_cmd_address;
+  s_apb_pwdata = apb_cmd_write ? apb_cmd_data : 32'hDEAD_BEEF;
+  s_apb_pstrb = apb_cmd_write ? apb_cmd_strobes : 4'h0;
+  @(negedge clk);
+  s_apb_penable = 1'b1;
+  @(posedge clk);
+  waits = 0;
+  while (s_apb_pready !== 1'b1) begin
+    waits = waits + 1;
+    if (waits == 1) tb_error("PREADY low in an access phase");
+    if (waits > 16) fail("APB transfer never completed");
+    @(posedge clk);
+  end
+  apb_rdata = s_apb_prdata;
+  apb_err = s_apb_pslverr;
+  apb_cycle = cycle;
+  if (^{s_apb_prdata, s_apb_pslverr} === 1'bx) tb_error("unknown PRDATA or PSLVERR");
+  @(negedge clk);
+  s_apb_psel = 1'b0;
+  s_apb_penable = 1'b0;
+  apb_cmd_valid = 1'b0;
+end
 
 task automatic apb_write(input [11:0] address, input [31:0] data);
   begin

@@ -27,6 +27,12 @@ function automatic integer flop_of(input [2*`TB_DEPTH_W-1:0] positions, input in
   flop_of = positions[slot*`TB_DEPTH_W+:`TB_DEPTH_W];
 endfunction
 
+// Give every word a known value, so that a chain made longer later never shifts out X
+task automatic chains_fill(input [63:0] salt);
+  integer index;
+  for (index = 0; index < `TB_DEPTH; index = index + 1) flops[index] = mix64(salt ^ ~index);
+endtask
+
 // Rebuild the table of existing flops after a length change
 task automatic chains_lengths(input [64*`TB_LEN_W-1:0] lengths);
   integer chain;

@@ -38,6 +38,7 @@ module tb_bist_core (
     head = '0;
     longest = 1;
     valid_lengths = '0;
+    chains_fill(64'h0F11);
     last_capture = 1'b0;
     slow_rose = 1'b0;
     shift_pulses = 0;

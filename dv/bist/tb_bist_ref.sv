@@ -45,6 +45,7 @@ module tb_bist_ref (
     head = '0;
     longest = 1;
     valid_lengths = '0;
+    chains_fill(64'h0F11);
     last_capture = 1'b0;
     slow_rose = 1'b0;
   end
