@@ -66,12 +66,12 @@ module cpo_bist_resp_sva (
     a_history_holds :
     assert property (!strobe && !test_start |=> $stable(history_reg) && $stable(history_old_reg));
 
+    // Compare with === because the first load shifts out the core's unknown state
+    // verilog_format: off
     a_history_shifts :
-    assert property (strobe && !test_start |=> history_reg == $past(
-        scan_out
-    ) && history_old_reg == $past(
-        history_reg
-    ));
+    assert property (strobe && !test_start |=>
+        (history_reg === $past(scan_out)) && (history_old_reg === $past(history_reg)));
+    // verilog_format: on
 
     // Check the failing-chain record
     a_fail_start_clear :
