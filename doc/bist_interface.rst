@@ -185,8 +185,11 @@ the width of one core's field.
      - Dual rail. 2'b01 while FAULT_STATUS[0] is clear, 2'b10 while it is set.
        Driven by two separate flops. Never 2'b00 or 2'b11.
 
-Every output leaves a flop of the controller. The write channels of AXI4 are
-not present, because the controller only reads.
+Every output toward the cores and the fabric, ``irq_o`` and ``fault_o``
+leave a flop of the controller. ``s_apb_prdata`` and ``s_apb_pslverr`` are
+selected in the access cycle from flops by an address registered in the setup
+phase, so a read returns the value of its access cycle. The write channels of
+AXI4 are not present, because the controller only reads.
 
 Core test port
 --------------
@@ -357,7 +360,8 @@ A test has PATTERNS patterns (1 to 2^24). Each pattern is a load followed by
 a capture. After the last capture comes the unload, a load of LENGTH + P
 strobe steps during which the stimulus is idle: ST takes 0 and the ring
 generator holds. A test therefore ends its patterns with PATTERNS loads,
-PATTERNS captures and one unload. PATTERNS_DONE counts the captures done.
+PATTERNS captures and one unload. The unload has no initialization steps.
+PATTERNS_DONE counts the captures done.
 
 Ring generator
 ~~~~~~~~~~~~~~
@@ -427,17 +431,18 @@ A step that has waited FETCH_TIMEOUT cycles (2 to the power of TIMEOUT.FETCH,
 8 to 20) ends the test with result FETCH_TIMEOUT. The first step's wait counts
 too, and it includes the first burst's latency, so FETCH_TIMEOUT must exceed
 the fabric's first-beat latency by at least 64 cycles. A response with RRESP SLVERR
-or DECERR ends the test with result FETCH_ERROR. In both cases no further
-burst is asked for, data already buffered is dropped, and the beats still
-outstanding are taken and dropped. A test ends only when no burst is
+or DECERR ends the test with result FETCH_ERROR. In both cases, and after an
+abort, no read address is presented later than the second cycle after the
+end cause is taken (an address already waiting completes), data already
+buffered is dropped, and the beats still outstanding are taken and dropped. A test ends only when no burst is
 outstanding, so a later test never takes an earlier test's data.
 
 Signature
 ~~~~~~~~~
 
 The MISR is a 64-bit register M with 64 parallel inputs and the polynomial of
-the ring generator. It is cleared before the first step of the first
-pattern. At a strobe step of the second load on, and of the unload, it takes
+the ring generator. It is cleared when a test starts and again before the first
+step of the first pattern. At a strobe step of the second load on, and of the unload, it takes
 X = SO & ~CHAIN_MASK:
 
 .. code-block:: text
@@ -447,9 +452,12 @@ X = SO & ~CHAIN_MASK:
 
 The first load does not feed the MISR, because it unloads the chain test's
 sequence or, with no chain test, the core's unknown state. After the unload
-the MISR is compared with EXPECT: equal gives PASS, different gives SIG_FAIL.
-SIGNATURE reads M at any time. It holds the final value after a test,
-whatever the result, until the next test clears it.
+the MISR is compared with EXPECT in the COMPARE cycle, the cycle after the
+unload's last strobe: equal gives PASS, different gives SIG_FAIL. SIGNATURE
+reads M at any time. It holds the final value after a test, whatever the
+result, until the next test starts. A test that never reaches its patterns
+(DENIED, OFFLINE_TIMEOUT, CHAIN_FAIL or an early abort) therefore leaves it at
+0.
 
 Exit
 ~~~~
@@ -459,8 +467,11 @@ result. Let X0 be the first cycle of EXIT. In X0 to X0 + 31,
 ``core_test_mode`` is 0, ``core_scan_en`` 0, ``core_clk_en`` 1 and
 ``core_reset`` 1, so the core is reset with its clock running. From X0 + 32
 ``core_reset`` is 0. ``offline_req[k]`` is low from X0 + 33. X0 is at most 4
-cycles after the cycle in which the result is fixed: the compare, a chain
-failure, an abort taken, an error response taken, or a fetch timeout.
+cycles after the cycle in which the result is fixed: the COMPARE cycle, the
+third cycle after the chain test's last strobe (when the chain check is
+final), the cycle in which an abort, an error response or a fetch timeout is
+taken. When several are fixed in one cycle, the end causes win over the
+compare and the chain check, in the order of `Meeting requests`_.
 
 After ``offline_ack[k]`` is seen low and no burst is outstanding, busy falls
 within 3 cycles.
@@ -473,7 +484,7 @@ The handshake is four-phase with levels: ``offline_req[k]`` falls only after
 after both are low. Chirripo-DCLS drains and flushes the core before its ack,
 so the core has nothing outstanding and no dirty data when test mode starts.
 
-* Ack: ENTER follows.
+* Ack: ENTER follows. An ack and a deny seen high together count as a deny.
 * Deny: ``offline_req[k]`` falls within 2 cycles, the test ends with result
   DENIED once ``offline_deny[k]`` is seen low. Test mode is never entered.
 * No answer within OFFLINE_TIMEOUT cycles (2 to the power of
@@ -551,9 +562,11 @@ Meeting requests
    * - ABORT while idle
      - No effect, no error.
    * - ABORT in OFFLINE
-     - The controller still waits for the answer. An ack is released at once
-       without entering test mode, a deny is released, and the test ends with
-       result ABORTED. An offline timeout that comes first wins.
+     - The abort does not fix the result while the request is unanswered, and
+       the controller still waits for the answer. If the answer comes first,
+       ``offline_req`` falls within 2 cycles of it (an ack is released without
+       entering test mode) and the test ends with result ABORTED. If the
+       offline timeout comes first, the test ends as OFFLINE_TIMEOUT.
    * - ABORT from ENTER to COMPARE, before the result is fixed
      - Result ABORTED. EXIT starts within 4 cycles, the fetch stops, and the
        test ends as described under `Exit`_.
@@ -569,6 +582,9 @@ Meeting requests
      - Released as described under `Offline handshake`_.
    * - START and ABORT in one write
      - Refused with PSLVERR.
+   * - A write of 1 to IRQ_STATUS[0] or FAULT_STATUS[0] in the cycle in which
+       a test ends
+     - The end wins. The bit stays set, so no end goes unseen.
 
 Registers
 ---------
@@ -580,8 +596,8 @@ in cycle 1. PSLVERR is returned, and nothing changes, for:
 * a read or write of an unmapped address (a read returns 0);
 * a write to a read-only register;
 * a write with PSTRB other than 4'b1111;
-* a setting written with a field outside its range, or with any bit set
-  outside its fields;
+* a setting written with a field outside its range, or a write to any
+  register with a bit set outside its fields;
 * a refused START (see `Meeting requests`_).
 
 A register read returns the value before any change made in the same cycle.
