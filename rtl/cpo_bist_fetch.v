@@ -80,15 +80,18 @@ module cpo_bist_fetch (
     localparam [1:0] AXI_BURST_INCR = 2'b01;
 
     // Issue states
-    localparam STATE_W = 2;
-    localparam [STATE_W-1:0] STATE_IDLE = 2'd0;
-    localparam [STATE_W-1:0] STATE_SIZE = 2'd1;
-    localparam [STATE_W-1:0] STATE_PLAN = 2'd2;
-    localparam [STATE_W-1:0] STATE_ISSUE = 2'd3;
+    localparam STATE_W = 3;
+    localparam [STATE_W-1:0] STATE_IDLE = 3'd0;
+    localparam [STATE_W-1:0] STATE_SIZE = 3'd1;
+    localparam [STATE_W-1:0] STATE_PLAN = 3'd2;
+    localparam [STATE_W-1:0] STATE_TRIM = 3'd3;
+    localparam [STATE_W-1:0] STATE_ISSUE = 3'd4;
 
     // Issue side
     reg [STATE_W-1:0] state_reg;
     reg [STATE_W-1:0] state_next;
+    reg trim_reg;
+    reg trim_next;
     reg [PATTERNS_W-1:0] size_high_reg;
     reg [PATTERNS_W-1:0] size_high_next;
     reg [STEP_W-1:0] size_low_reg;
@@ -155,7 +158,6 @@ module cpo_bist_fetch (
     wire [BURST_OFFSET_W-1:0] size_offset_end;
     wire size_borrow;
     wire size_single;
-    wire [SIZE_GROUP_W-1:0] size_groups;
     wire [BURST_OFFSET_W-1:0] size_last_offset;
     wire [BURST_OFFSET_W-1:0] burst_start;
     wire [BURST_OFFSET_W-1:0] burst_end;
@@ -186,7 +188,6 @@ module cpo_bist_fetch (
     assign size_offset_end = size_product[BYTE_OFFSET_W+:BURST_OFFSET_W];
     assign size_borrow = (size_offset_end == {BURST_OFFSET_W{1'b0}});
     assign size_last_offset = size_offset_end - 1'b1;
-    assign size_groups = size_group_count - {{(SIZE_GROUP_W - 1) {1'b0}}, size_borrow};
     assign size_single = (size_group_count == {SIZE_GROUP_W{1'b0}}) ||
         ((size_group_count == {{(SIZE_GROUP_W - 1) {1'b0}}, 1'b1}) && size_borrow);
 
@@ -224,6 +225,7 @@ module cpo_bist_fetch (
         groups_left_next = groups_left_reg;
         last_group_next = last_group_reg;
         last_offset_next = last_offset_reg;
+        trim_next = trim_reg;
         case (state_reg)
             STATE_SIZE: begin
                 size_high_next  = size_sum[PATTERNS_W:1];
@@ -233,10 +235,16 @@ module cpo_bist_fetch (
                     state_next = STATE_PLAN;
                 end
             end
+            // Take the borrow a cycle later, off the path of the group count
             STATE_PLAN: begin
-                groups_left_next = size_groups;
+                groups_left_next = size_group_count;
+                trim_next = size_borrow;
                 last_group_next = size_single;
                 last_offset_next = size_last_offset;
+                state_next = STATE_TRIM;
+            end
+            STATE_TRIM: begin
+                groups_left_next = groups_left_reg - {{(SIZE_GROUP_W - 1) {1'b0}}, trim_reg};
                 state_next = STATE_ISSUE;
             end
             STATE_ISSUE: begin
@@ -368,6 +376,7 @@ module cpo_bist_fetch (
             groups_left_reg <= {SIZE_GROUP_W{1'b0}};
             last_group_reg <= 1'b0;
             last_offset_reg <= {BURST_OFFSET_W{1'b0}};
+            trim_reg <= 1'b0;
             arvalid_reg <= 1'b0;
             rready_reg <= 1'b0;
             reserved_reg <= {LEVEL_W{1'b0}};
@@ -388,6 +397,7 @@ module cpo_bist_fetch (
             groups_left_reg <= groups_left_next;
             last_group_reg <= last_group_next;
             last_offset_reg <= last_offset_next;
+            trim_reg <= trim_next;
             arvalid_reg <= arvalid_next;
             rready_reg <= 1'b1;
             reserved_reg <= reserved_next;
