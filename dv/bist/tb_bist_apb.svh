@@ -67,6 +67,13 @@ always begin : apb_driver
   apb_rdata = s_apb_prdata;
   apb_err = s_apb_pslverr;
   apb_cycle = cycle;
+
+  // Check that irq_o and fault_o follow their status bits in the same cycle
+  if (!apb_cmd_write && apb_cmd_address == `CPO_BIST_REG_IRQ_STATUS && s_apb_prdata[0] !== irq_o)
+    tb_error("irq_o differs from IRQ_STATUS[0]");
+  if (!apb_cmd_write && apb_cmd_address == `CPO_BIST_REG_FAULT_STATUS &&
+      fault_o !== (s_apb_prdata[0] ? `CPO_BIST_FAULT_RAISED : `CPO_BIST_FAULT_OK))
+    tb_error("fault_o differs from FAULT_STATUS[0]");
   if (^{s_apb_prdata, s_apb_pslverr} === 1'bx) tb_error("unknown PRDATA or PSLVERR");
   @(negedge clk);
   s_apb_psel = 1'b0;

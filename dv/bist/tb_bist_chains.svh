@@ -126,5 +126,7 @@ function automatic [63:0] chains_out(input [64*`TB_LEN_W-1:0] lengths, input [5:
     for (slot = 0; slot < 2; slot = slot + 1)
       if (kind_of(kinds, slot) == `TB_FAULT_STUCK_CHAIN)
         chains_out[chain_of(chains, slot)] = values[slot];
+      else if (kind_of(kinds, slot) == `TB_FAULT_STUCK_ALL)
+        chains_out = {64{values[slot]}};
   end
 endfunction

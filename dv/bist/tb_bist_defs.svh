@@ -16,6 +16,7 @@
 `define TB_FAULT_SLOW_RISE 3'd2
 `define TB_FAULT_BROKEN 3'd3
 `define TB_FAULT_STUCK_CHAIN 3'd4
+`define TB_FAULT_STUCK_ALL 3'd5
 
 // Offline answers
 `define TB_ANSWER_ACK 2'd0

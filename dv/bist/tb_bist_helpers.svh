@@ -291,8 +291,9 @@ task automatic report_figures;
   reg [63:0] quiet;
   begin
     if (want_entered) begin
-      $display("measured: exit reset %0d cycles with the clock running, X0 %0d cycles after the last strobe",
-               mon_exit_resets, mon_x0 - mon_last_strobe);
+      $display("measured: exit reset %0d cycles with the clock running", mon_exit_resets);
+      if (mon_last_strobe > mon_e0)
+        $display("measured: X0 %0d cycles after the last strobe", mon_x0 - mon_last_strobe);
       if (mon_exit_resets != `CPO_BIST_RESET_CYCLES) tb_error("the exit reset is not 32 cycles");
       if (reset_count(s_core) - start_resets != `CPO_BIST_RESET_CYCLES)
         tb_error("the core did not take 32 reset pulses");

@@ -112,12 +112,18 @@ task automatic test_fetch_error;
     svc(SVC_RESULTS, 0);
     svc(SVC_CLEAR, 0);
 
-    note("DECERR on the first beat");
+    note("DECERR on the first beat, later bursts slower, and an abort in DRAIN");
     mem.error_address = s_base;
     mem.error_resp = 2'b11;
     s_chain_first = 1'b0;
     svc(SVC_PREPARE, `RES(FETCH_ERROR));
     svc(SVC_START, 0);
+    wait (mem.bursts >= 1);
+    mem.first_latency = 600;
+    wait (mon_answer_fall != 64'd0);
+    if (mem.outstanding == 0) tb_error("no burst was outstanding after the exit");
+    apb_expect(`CPO_BIST_REG_STATUS, {24'd0, `CPO_BIST_ST_DRAIN, 4'd1}, 32'h0000_00F1);
+    apb_write(`CPO_BIST_REG_CTRL, 32'd2);
     svc(SVC_WAIT_END, 0);
     if (mem.ar_after_error != 0) tb_error("a burst was asked for after the error response");
     expect_exit_after(mem.error_cycle, "the error response");
@@ -417,6 +423,34 @@ task automatic test_reset_mid_test;
   end
 endtask
 
+// An abort written in the cycle in which an error response is taken: the error wins
+task automatic test_error_abort_same_cycle;
+  begin
+    svc(SVC_BOOT, 0);
+    s_mode = `CPO_BIST_MODE_DET;
+    s_chain_first = 1'b0;
+    mem.first_latency = 200;
+    mem.error_enable = 1'b1;
+    mem.error_address = s_base;
+    mem.error_resp = 2'b10;
+    svc(SVC_PREPARE, `RES(FETCH_ERROR));
+    svc(SVC_START, 0);
+    wait (mem.bursts >= 1);
+    apb_when = mem.first_ar_cycle + 200;
+    apb_write(`CPO_BIST_REG_CTRL, 32'd2);
+    svc(SVC_WAIT_END, 0);
+    $display("[%0d] abort in cycle %0d, error response taken in cycle %0d", cycle, apb_cycle,
+             mem.error_cycle);
+    if (apb_cycle != mem.error_cycle) tb_error("the abort and the error response missed each other");
+    svc(SVC_RESULTS, 0);
+    svc(SVC_CLEAR, 0);
+    note("the next test passes");
+    mem.error_enable = 1'b0;
+    s_base = s_base + 40'h1_0000;
+    svc(SVC_RUN, `RES(PASS));
+  end
+endtask
+
 task automatic run_ctrl_test(output found);
   begin
     found = 1'b1;
@@ -438,6 +472,7 @@ task automatic run_ctrl_test(output found);
     else if (test_name == "start_busy") test_start_busy;
     else if (test_name == "settings_mid_test") test_settings_mid_test;
     else if (test_name == "reset_mid_test") test_reset_mid_test;
+    else if (test_name == "error_abort_same_cycle") test_error_abort_same_cycle;
     else found = 1'b0;
   end
 endtask

@@ -132,6 +132,24 @@ task automatic test_length_4096;
   end
 endtask
 
+// The longest chain length, which needs every bit of the step counters
+task automatic test_length_max;
+  begin
+    svc(SVC_BOOT, 0);
+    s_length = 17'd65536;
+    s_patterns = 25'd1;
+    set_all_lengths(0, 4096);
+    set_length(0, 10, 4095);
+    note("chain test alone at length 65536 on chains of 4096 flops");
+    s_mode = `CPO_BIST_MODE_CHAIN;
+    `RUN(`PASS);
+    note("one PRPG pattern at length 65536");
+    s_mode = `CPO_BIST_MODE_PRPG;
+    s_chain_first = 1'b0;
+    `RUN(`PASS);
+  end
+endtask
+
 task automatic test_unequal_chains;
   integer chain;
   begin
@@ -236,6 +254,13 @@ task automatic test_stuck_chain;
     clear_faults(0);
     set_fault(0, 0, `TB_FAULT_STUCK_CHAIN, 62, 0, 1'b1);
     `RUN(`CPO_BIST_RES_CHAIN_FAIL);
+    note("every chain stuck, so the failing count is 64");
+    clear_faults(0);
+    set_fault(0, 0, `TB_FAULT_STUCK_ALL, 0, 0, 1'b0);
+    s_mode = `CPO_BIST_MODE_CHAIN;
+    s_divider = 5'd1;
+    `RUN(`CPO_BIST_RES_CHAIN_FAIL);
+    if (ref_fail_count != 64) tb_error("the reference model does not fail all 64 chains");
   end
 endtask
 
@@ -248,6 +273,7 @@ task automatic test_every_core;
       set_all_lengths(core, 16 + core);
       s_length = 17'd19;
       s_mode = (core % 2) ? `CPO_BIST_MODE_DET : `CPO_BIST_MODE_PRPG;
+      offline.answer_delay[core] = (core == 3) ? 1 : 3 + core * 20;
       s_seed = next_random();
       $display("[%0d] core %0d", cycle, core);
       `RUN(`PASS);
@@ -355,6 +381,7 @@ task automatic run_run_test(output found);
     else if (test_name == "length_odd") test_length_odd;
     else if (test_name == "length_4096") test_length_4096;
     else if (test_name == "unequal_chains") test_unequal_chains;
+    else if (test_name == "length_max") test_length_max;
     else if (test_name == "masks") test_masks;
     else if (test_name == "stuck_at") test_stuck_at;
     else if (test_name == "slow_rise_two") test_slow_rise_two;
