@@ -182,3 +182,50 @@ both the slow and the fast corner. Because the full design is far above 40,000 c
 set ``DESIGN_NAME`` to a unit, or ``VERILOG_TOP_PARAMS`` to reduced sizes, from the same
 configuration. The runs, their settings and their results are described in the layout guide
 (*Layout*).
+
+Logic BIST controller
+---------------------
+
+The logic BIST controller (``cpo_bist_top``) is synthesized on its own, with the same script,
+libraries, checks and summary as the main block. It reads ``rtl/cpo_bist_top.f`` and the
+constraints in ``syn/asap7/cpo_bist_top.sdc``, and no macro library, because its stream buffer
+of 32 beats (4,096 bits) stays in flops. Each of its seven units is kept as a module of its own.
+Run::
+
+    make synth-bist
+
+The netlist, the tables and the summary are written to ``build/synth/cpo_bist_top``, and the
+target fails in the same cases as ``make synth``.
+
+The constraints follow those of the main block: a 2,222 ps clock, 444 ps maximum delays and
+35 ps and -20 ps minimum delays on every input and output, the core test ports included, and
+``rst_n`` left untimed before placement. The controller has no other clock domain, so there is
+no other exception.
+
+Measured with ``make synth-bist`` (medium effort, four threads, 12 s) on the RTL with the fetch
+unit's stream-end fix:
+
+==================  =======  ======  ========  ==============
+Unit                Cells    Flops   Area um2  Worst slack ps
+==================  =======  ======  ========  ==============
+cpo_bist_fetch      15,840   4,436   2,344.9   398.6
+cpo_bist_occ        936      157     116.5     1,143.0
+cpo_bist_port       1,085    336     165.3     1,027.5
+cpo_bist_regs       2,509    660     355.5     730.6
+cpo_bist_resp       1,488    335     203.3     1,355.7
+cpo_bist_seq        532      86      68.6      1,126.7
+cpo_bist_stim       502      130     79.4      1,328.4
+cpo_bist_top        32       0       2.3       917.3
+Total               22,924   6,140   3,335.8   398.6
+==================  =======  ======  ========  ==============
+
+The netlist meets the clock with a worst slack of 398.6 ps over 6,492 timed endpoints, and the
+layout estimate with 414.0 ps. The worst paths run through the fetch unit's shift-and-add
+multiply that sizes the pattern stream (``size_low_reg`` to ``size_high_reg``). At 22,924 cells
+the controller is well under the 40,000 cells up to which a block is laid out whole.
+
+The first run missed the clock by 23.7 ps at two endpoints. The path ran from the offset bits of
+the stream's end (``size_low_reg``) through the borrow, which fanned out to 35 loads, into the
+36-bit subtract of the group count and the group counter of the fetch unit. The fetch unit now
+loads the group count in one cycle and subtracts the registered borrow in the next, and the
+clock was not relaxed.
