@@ -3,6 +3,7 @@
 reg [31:0] apb_rdata;
 reg apb_err;
 reg [63:0] apb_cycle;
+reg apb_irq;
 reg [63:0] apb_when;
 
 task automatic apb_idle;
@@ -67,6 +68,7 @@ always begin : apb_driver
   apb_rdata = s_apb_prdata;
   apb_err = s_apb_pslverr;
   apb_cycle = cycle;
+  apb_irq = irq_o;
 
   // Check that irq_o and fault_o follow their status bits in the same cycle
   if (!apb_cmd_write && apb_cmd_address == `CPO_BIST_REG_IRQ_STATUS && s_apb_prdata[0] !== irq_o)

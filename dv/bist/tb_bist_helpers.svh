@@ -229,7 +229,7 @@ task automatic expect_results;
   reg [31:0] status;
   begin
     faulting = want_result == `CPO_BIST_RES_SIG_FAIL || want_result == `CPO_BIST_RES_CHAIN_FAIL ||
-        want_result == `CPO_BIST_RES_OFFLINE_TMO;
+        want_result == `CPO_BIST_RES_OFFLINE_TMO || fault_held;
     apb_read(`CPO_BIST_REG_STATUS, status);
     if (status[11:8] !== want_result) begin
       $display("[%0d] RESULT %0d, expected %0d", cycle, status[11:8], want_result);
@@ -239,6 +239,7 @@ task automatic expect_results;
     if (status[1] !== want_pending) tb_error("STATUS.PENDING differs from the expected");
     apb_expect(`CPO_BIST_REG_IRQ_STATUS, 32'd1, 32'hFFFF_FFFF);
     apb_expect(`CPO_BIST_REG_FAULT_STATUS, {31'd0, faulting}, 32'hFFFF_FFFF);
+    if (fault_held) note("the fault of an earlier test is still held");
     if (fault_o !== (faulting ? `CPO_BIST_FAULT_RAISED : `CPO_BIST_FAULT_OK))
       tb_error("fault_o differs from FAULT_STATUS");
     test_count = test_count + 1;
@@ -374,12 +375,15 @@ task automatic restore_settings;
   end
 endtask
 
+// Clear the interrupt, and the fault unless the test keeps it to see it held
 task automatic clear_status;
   begin
     apb_write(`CPO_BIST_REG_IRQ_STATUS, 32'd1);
-    apb_write(`CPO_BIST_REG_FAULT_STATUS, 32'd1);
+    if (!keep_fault) apb_write(`CPO_BIST_REG_FAULT_STATUS, 32'd1);
     @(negedge clk);
-    if (irq_o !== 1'b0 || fault_o !== `CPO_BIST_FAULT_OK) tb_error("irq_o or fault_o not cleared");
+    fault_held = keep_fault && fault_o == `CPO_BIST_FAULT_RAISED;
+    if (irq_o !== 1'b0 || (!keep_fault && fault_o !== `CPO_BIST_FAULT_OK))
+      tb_error("irq_o or fault_o not cleared");
     mon_active = 1'b0;
   end
 endtask

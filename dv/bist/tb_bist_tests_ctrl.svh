@@ -30,6 +30,10 @@ endtask
 task automatic test_deny;
   begin
     svc(SVC_BOOT, 0);
+    note("a chain failure first, whose records the next start clears");
+    set_fault(0, 0, `TB_FAULT_BROKEN, 11, 3, 1'b0);
+    svc(SVC_RUN, `RES(CHAIN_FAIL));
+    clear_faults(0);
     offline.answer[0] = `TB_ANSWER_DENY;
     offline.answer_delay[0] = 25;
     note("Chirripo-DCLS denies the request");
@@ -283,6 +287,27 @@ task automatic test_abort_end_cycle;
       if (apb_cycle != mon_start + length - (back - 1)) tb_error("the abort missed its cycle");
       svc(SVC_WAIT_END, 0);
       if (mon_irq_rise - mon_start != length) tb_error("the test length changed between runs");
+      svc(SVC_RESULTS, 0);
+      svc(SVC_CLEAR, 0);
+    end
+
+    note("STATUS read in the cycle before busy falls and in the cycle it falls");
+    for (back = 2; back > 0; back = back - 1) begin
+      offline.answer[0] = `TB_ANSWER_DENY;
+      svc(SVC_RUN, `RES(DENIED));
+      offline.answer[0] = `TB_ANSWER_ACK;
+      svc(SVC_PREPARE, `RES(PASS));
+      svc(SVC_START, 0);
+      apb_when = mon_start + length - (back - 1);
+      apb_access(1'b0, `CPO_BIST_REG_STATUS, 32'd0, 4'h0);
+      $display("[%0d] STATUS %h with irq_o %b in cycle %0d, %0d before the end of the reference run",
+               cycle, apb_rdata, apb_irq, apb_cycle, back - 1);
+      if (back == 2 && (apb_rdata[0] !== 1'b1 || apb_rdata[11:8] !== `RES(DENIED) || apb_irq !== 1'b0))
+        tb_error("busy, RESULT or irq_o changed before the cycle in which busy falls");
+      if (back == 1 && (apb_rdata[0] !== 1'b0 || apb_rdata[11:8] !== `RES(PASS) || apb_irq !== 1'b1))
+        tb_error("busy and RESULT did not change in the cycle in which busy falls");
+      svc(SVC_WAIT_END, 0);
+      if (mon_irq_rise != apb_cycle + back - 1) tb_error("irq_o did not rise in the cycle in which busy falls");
       svc(SVC_RESULTS, 0);
       svc(SVC_CLEAR, 0);
     end

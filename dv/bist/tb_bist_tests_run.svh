@@ -201,8 +201,17 @@ task automatic test_stuck_at;
     `FAULT_RUN(`CPO_BIST_RES_SIG_FAIL);
     set_fault(0, 0, `TB_FAULT_STUCK_AT, 50, 13, 1'b1);
     s_mode = `CPO_BIST_MODE_DET;
-    note("stuck-at-1 on a capture net, deterministic");
+    note("stuck-at-1 on a capture net, deterministic, fault left raised");
+    keep_fault = 1'b1;
     `FAULT_RUN(`CPO_BIST_RES_SIG_FAIL);
+    note("a passing test leaves the raised fault alone");
+    clear_faults(0);
+    `RUN(`PASS);
+    keep_fault = 1'b0;
+    apb_write(`CPO_BIST_REG_FAULT_STATUS, 32'd1);
+    fault_held = 1'b0;
+    @(negedge clk);
+    if (fault_o !== `CPO_BIST_FAULT_OK) tb_error("fault_o not cleared by software");
   end
 endtask
 

@@ -270,6 +270,8 @@ module tb_bist;
   reg want_pending;
   reg want_entered;
   reg want_complete;
+  reg keep_fault;
+  reg fault_held;
 
   `include "tb_bist_apb.svh"
   `include "tb_bist_monitor.svh"
@@ -352,6 +354,8 @@ module tb_bist;
     groups_done = 0;
     tests_found = 0;
     ref_request = 1'b0;
+    keep_fault = 1'b0;
+    fault_held = 1'b0;
     rst_n = 1'b0;
     apb_idle;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "reset_values";
