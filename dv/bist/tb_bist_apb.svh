@@ -27,20 +27,36 @@ reg apb_cmd_write;
 reg [11:0] apb_cmd_address;
 reg [31:0] apb_cmd_data;
 reg [3:0] apb_cmd_strobes;
+reg [1:0] apb_cmd_check;
+reg [31:0] apb_cmd_expect;
+reg [31:0] apb_cmd_mask;
+
+localparam APB_ANY = 2'd0;
+localparam APB_OKAY = 2'd1;
+localparam APB_REFUSED = 2'd2;
 
 initial apb_cmd_valid = 1'b0;
 
-task automatic apb_access(input write, input [11:0] address, input [31:0] data,
-                          input [3:0] strobes);
+task automatic apb_command(input write, input [11:0] address, input [31:0] data,
+                           input [3:0] strobes, input [1:0] check, input [31:0] wanted,
+                           input [31:0] mask);
   begin
     while (apb_cmd_valid === 1'b1) @(apb_cmd_valid);
     apb_cmd_write = write;
     apb_cmd_address = address;
     apb_cmd_data = data;
     apb_cmd_strobes = strobes;
+    apb_cmd_check = check;
+    apb_cmd_expect = wanted;
+    apb_cmd_mask = mask;
     apb_cmd_valid = 1'b1;
     wait (apb_cmd_valid === 1'b0);
   end
+endtask
+
+task automatic apb_access(input write, input [11:0] address, input [31:0] data,
+                          input [3:0] strobes);
+  apb_command(write, address, data, strobes, APB_ANY, 32'd0, 32'd0);
 endtask
 
 always begin : apb_driver
@@ -77,6 +93,23 @@ always begin : apb_driver
       fault_o !== (s_apb_prdata[0] ? `CPO_BIST_FAULT_RAISED : `CPO_BIST_FAULT_OK))
     tb_error("fault_o differs from FAULT_STATUS[0]");
   if (^{s_apb_prdata, s_apb_pslverr} === 1'bx) tb_error("unknown PRDATA or PSLVERR");
+  // Check the answer
+  if (apb_cmd_check == APB_OKAY && apb_err !== 1'b0) begin
+    $display("[%0d] %0s of %h at %h answered with PSLVERR", cycle,
+             apb_cmd_write ? "write" : "read", apb_cmd_data, apb_cmd_address);
+    tb_error("PSLVERR on a legal access");
+  end
+  if (apb_cmd_check == APB_REFUSED && apb_err !== 1'b1) begin
+    $display("[%0d] write of %h strobes %b to %h not refused", cycle, apb_cmd_data,
+             apb_cmd_strobes, apb_cmd_address);
+    tb_error("a write that must be refused got no PSLVERR");
+  end
+  if ((apb_rdata & apb_cmd_mask) !== (apb_cmd_expect & apb_cmd_mask)) begin
+    $display("[%0d] %h reads %h, expected %h under mask %h", cycle, apb_cmd_address, apb_rdata,
+             apb_cmd_expect, apb_cmd_mask);
+    tb_error("a register reads other than expected");
+  end
+
   @(negedge clk);
   s_apb_psel = 1'b0;
   s_apb_penable = 1'b0;
@@ -84,43 +117,20 @@ always begin : apb_driver
 end
 
 task automatic apb_write(input [11:0] address, input [31:0] data);
-  begin
-    apb_access(1'b1, address, data, 4'hF);
-    if (apb_err !== 1'b0) begin
-      $display("[%0d] write of %h to %h answered with PSLVERR", cycle, data, address);
-      tb_error("PSLVERR on a legal write");
-    end
-  end
+  apb_command(1'b1, address, data, 4'hF, APB_OKAY, 32'd0, 32'd0);
 endtask
 
 task automatic apb_write_refused(input [11:0] address, input [31:0] data, input [3:0] strobes);
-  begin
-    apb_access(1'b1, address, data, strobes);
-    if (apb_err !== 1'b1) begin
-      $display("[%0d] write of %h strobes %b to %h not refused", cycle, data, strobes, address);
-      tb_error("a write that must be refused got no PSLVERR");
-    end
-  end
+  apb_command(1'b1, address, data, strobes, APB_REFUSED, 32'd0, 32'd0);
 endtask
 
 task automatic apb_read(input [11:0] address, output [31:0] data);
   begin
-    apb_access(1'b0, address, 32'd0, 4'h0);
-    if (apb_err !== 1'b0) begin
-      $display("[%0d] read of %h answered with PSLVERR", cycle, address);
-      tb_error("PSLVERR on a legal read");
-    end
+    apb_command(1'b0, address, 32'd0, 4'h0, APB_OKAY, 32'd0, 32'd0);
     data = apb_rdata;
   end
 endtask
 
 task automatic apb_expect(input [11:0] address, input [31:0] value, input [31:0] mask);
-  reg [31:0] data;
-  begin
-    apb_read(address, data);
-    if ((data & mask) !== (value & mask)) begin
-      $display("[%0d] %h reads %h, expected %h under mask %h", cycle, address, data, value, mask);
-      tb_error("a register reads other than expected");
-    end
-  end
+  apb_command(1'b0, address, 32'd0, 4'h0, APB_OKAY, value, mask);
 endtask

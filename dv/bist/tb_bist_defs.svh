@@ -22,6 +22,7 @@
 `define TB_ANSWER_ACK 2'd0
 `define TB_ANSWER_DENY 2'd1
 `define TB_ANSWER_NONE 2'd2
+`define TB_ANSWER_BOTH 2'd3
 
 // Memory latency modes
 `define TB_LAT_FIXED 2'd0

@@ -261,6 +261,10 @@ task automatic expect_results;
       apb_expect(`CPO_BIST_REG_PATTERNS_DONE, 32'd0, 32'hFFFF_FFFF);
       apb_expect(`CPO_BIST_REG_FAIL_CHAIN, 32'd0, 32'hFFFF_FFFF);
     end
+    if (!want_entered || want_result == `CPO_BIST_RES_CHAIN_FAIL) begin
+      apb_expect(`CPO_BIST_REG_SIG_LO, 32'd0, 32'hFFFF_FFFF);
+      apb_expect(`CPO_BIST_REG_SIG_HI, 32'd0, 32'hFFFF_FFFF);
+    end
   end
 endtask
 
@@ -295,6 +299,11 @@ task automatic report_figures;
       $display("measured: exit reset %0d cycles with the clock running", mon_exit_resets);
       if (mon_last_strobe > mon_e0)
         $display("measured: X0 %0d cycles after the last strobe", mon_x0 - mon_last_strobe);
+      if (want_complete && mon_x0 > mon_last_strobe + 1 + 4 &&
+          want_result != `CPO_BIST_RES_CHAIN_FAIL)
+        tb_error("EXIT started more than 4 cycles after the COMPARE cycle");
+      if (want_result == `CPO_BIST_RES_CHAIN_FAIL && mon_x0 > mon_last_strobe + 3 + 4)
+        tb_error("EXIT started more than 4 cycles after the chain check was final");
       if (mon_exit_resets != `CPO_BIST_RESET_CYCLES) tb_error("the exit reset is not 32 cycles");
       if (reset_count(s_core) - start_resets != `CPO_BIST_RESET_CYCLES)
         tb_error("the core did not take 32 reset pulses");

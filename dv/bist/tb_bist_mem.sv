@@ -53,6 +53,7 @@ module tb_bist_mem (
   integer max_outstanding;
   reg [63:0] last_ar_cycle;
   reg [63:0] first_ar_cycle;
+  reg [63:0] last_present_cycle;
   reg [63:0] last_r_cycle;
   reg [63:0] error_cycle;
   reg error_sent;
@@ -96,6 +97,7 @@ module tb_bist_mem (
     max_outstanding = 0;
     last_ar_cycle = 64'd0;
     first_ar_cycle = 64'd0;
+    last_present_cycle = 64'd0;
     last_r_cycle = 64'd0;
     error_cycle = 64'd0;
     error_sent = 1'b0;
@@ -172,7 +174,8 @@ module tb_bist_mem (
       if (end_beat > stream_beats) report("a burst reads past the end of the stream");
       else if (araddr[6:4] + arlen != 8'd7 && end_beat != stream_beats)
         report("a burst ends before a 128-byte boundary and before the stream's last beat");
-      if (error_sent) ar_after_error = ar_after_error + 1;
+      if (error_sent && cycle > error_cycle + 2 && last_present_cycle == cycle)
+        ar_after_error = ar_after_error + 1;
       next_beat = end_beat;
     end
   endtask
@@ -210,6 +213,7 @@ module tb_bist_mem (
       payload = mix64({arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot});
       if (held_valid && (arvalid !== 1'b1 || payload !== held_payload))
         report("the read address changed or dropped before ARREADY");
+      if (arvalid === 1'b1 && !held_valid) last_present_cycle = cycle;
       held_valid = arvalid && !arready;
       held_payload = payload;
       if (arvalid && arready) begin

@@ -104,8 +104,8 @@ module tb_bist_offline (
         if (offline_req[core] && pending[core]) begin
           counter[core] = counter[core] + 1;
           if (answer[core] != `TB_ANSWER_NONE && counter[core] >= answer_delay[core]) begin
-            if (answer[core] == `TB_ANSWER_ACK) offline_ack[core] <= 1'b1;
-            else offline_deny[core] <= 1'b1;
+            if (answer[core] != `TB_ANSWER_DENY) offline_ack[core] <= 1'b1;
+            if (answer[core] != `TB_ANSWER_ACK) offline_deny[core] <= 1'b1;
             answered[core] = 1'b1;
             pending[core] = 1'b0;
             answer_rise[core] = cycle + 1;

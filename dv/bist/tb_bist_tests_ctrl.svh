@@ -42,8 +42,40 @@ task automatic test_deny;
              mon_req_fall - mon_answer_rise);
     if (mon_req_fall > mon_answer_rise + 2) tb_error("offline_req did not fall within 2 cycles of the deny");
     if (mon_entered) tb_error("test mode entered after a deny");
+    note("an ack and a deny together count as a deny");
+    offline.answer[0] = `TB_ANSWER_BOTH;
+    svc(SVC_RUN, `RES(DENIED));
+    if (mon_entered) tb_error("test mode entered after an ack and a deny together");
     offline.answer[0] = `TB_ANSWER_ACK;
     note("the next test passes");
+    svc(SVC_RUN, `RES(PASS));
+  end
+endtask
+
+// An abort while the request is unanswered, then the offline timeout
+task automatic test_abort_offline_timeout;
+  begin
+    svc(SVC_BOOT, 0);
+    s_offline_log = 5'd8;
+    offline.answer_delay[0] = 500;
+    svc(SVC_PREPARE, `RES(OFFLINE_TMO));
+    svc(SVC_START, 0);
+    wait (mon_req_rise != 64'd0 && cycle > mon_req_rise + 10);
+    apb_write(`CPO_BIST_REG_CTRL, 32'd2);
+    note("abort written while the request is unanswered");
+    svc(SVC_WAIT_END, 0);
+    want_pending = 1'b1;
+    if (mon_irq_rise < mon_req_rise + 256 || mon_irq_rise > mon_req_rise + 256 + 4)
+      tb_error("the offline timeout did not end the test within 4 cycles");
+    svc(SVC_RESULTS, 0);
+    wait (mon_answer_fall != 64'd0);
+    if (mon_req_fall > mon_answer_rise + 2) tb_error("offline_req did not fall within 2 cycles of the late ack");
+    if (mon_entered) tb_error("test mode entered after an offline timeout");
+    wait_cycles(4);
+    expect_status(`RES(OFFLINE_TMO), 1'b0, 1'b0);
+    svc(SVC_CLEAR, 0);
+    offline.answer_delay[0] = 8;
+    s_offline_log = 5'd16;
     svc(SVC_RUN, `RES(PASS));
   end
 endtask
@@ -221,8 +253,8 @@ task automatic abort_in(input integer step);
       if (mon_req_fall > mon_answer_rise + 2) tb_error("the ack was not released at once");
     end else begin
       expect_exit_after(apb_cycle, "the abort");
-      if (s_mode == `CPO_BIST_MODE_DET && mem.last_ar_cycle > mon_x0)
-        tb_error("a burst was asked for after the abort");
+      if (s_mode == `CPO_BIST_MODE_DET && mem.last_present_cycle > apb_cycle + 2)
+        tb_error("a read address was presented later than the second cycle after the abort");
     end
     svc(SVC_RESULTS, 0);
     svc(SVC_CLEAR, 0);
@@ -331,6 +363,8 @@ task automatic test_abort_bursts;
     apb_write(`CPO_BIST_REG_CTRL, 32'd2);
     svc(SVC_WAIT_END, 0);
     expect_exit_after(apb_cycle, "the abort");
+    if (mem.last_present_cycle > apb_cycle + 2)
+      tb_error("a read address was presented later than the second cycle after the abort");
     svc(SVC_RESULTS, 0);
     svc(SVC_CLEAR, 0);
     note("an immediate second test passes");
@@ -476,6 +510,50 @@ task automatic test_error_abort_same_cycle;
   end
 endtask
 
+// Writes of 1 to IRQ_STATUS and FAULT_STATUS in the last busy cycle meet the end of the test
+task automatic test_clear_at_end;
+  reg [63:0] length;
+  begin
+    svc(SVC_BOOT, 0);
+    s_chain_first = 1'b0;
+    set_fault(0, 0, `TB_FAULT_STUCK_AT, 9, 4, 1'b1);
+    s_patterns = 25'd6;
+    note("a reference run of a failing test sets the end cycle");
+    svc(SVC_FAULT_RUN, `RES(SIG_FAIL));
+    length = mon_irq_rise - mon_start;
+    note("IRQ_STATUS written in the cycle before busy falls");
+    svc(SVC_FAULT_RUN, `RES(SIG_FAIL));
+    s_expect = ref_good_signature;
+    use_ref_expect = 1'b0;
+    svc(SVC_PREPARE, `RES(SIG_FAIL));
+    svc(SVC_START, 0);
+    apb_when = mon_start + length - 1;
+    apb_write(`CPO_BIST_REG_IRQ_STATUS, 32'd1);
+    if (apb_cycle != mon_start + length - 1) tb_error("the write missed its cycle");
+    svc(SVC_WAIT_END, 0);
+    svc(SVC_RESULTS, 0);
+    svc(SVC_CLEAR, 0);
+    note("FAULT_STATUS written in the cycle before busy falls");
+    svc(SVC_PREPARE, `RES(SIG_FAIL));
+    svc(SVC_START, 0);
+    apb_when = mon_start + length - 1;
+    apb_write(`CPO_BIST_REG_FAULT_STATUS, 32'd1);
+    svc(SVC_WAIT_END, 0);
+    svc(SVC_RESULTS, 0);
+    note("IRQ_STATUS written in the cycle in which busy falls");
+    svc(SVC_CLEAR, 0);
+    svc(SVC_PREPARE, `RES(SIG_FAIL));
+    svc(SVC_START, 0);
+    apb_when = mon_start + length;
+    apb_write(`CPO_BIST_REG_IRQ_STATUS, 32'd1);
+    wait_cycles(2);
+    $display("measured: IRQ_STATUS written in the cycle busy fell reads %b two cycles later", irq_o);
+    apb_write(`CPO_BIST_REG_IRQ_STATUS, 32'd1);
+    apb_write(`CPO_BIST_REG_FAULT_STATUS, 32'd1);
+    use_ref_expect = 1'b1;
+  end
+endtask
+
 task automatic run_ctrl_test(output found);
   begin
     found = 1'b1;
@@ -498,6 +576,8 @@ task automatic run_ctrl_test(output found);
     else if (test_name == "settings_mid_test") test_settings_mid_test;
     else if (test_name == "reset_mid_test") test_reset_mid_test;
     else if (test_name == "error_abort_same_cycle") test_error_abort_same_cycle;
+    else if (test_name == "abort_offline_timeout") test_abort_offline_timeout;
+    else if (test_name == "clear_at_end") test_clear_at_end;
     else found = 1'b0;
   end
 endtask

@@ -153,6 +153,15 @@ task automatic test_register_access;
     wait_cycles(6);
     if (offline_req !== 4'd0) tb_error("a start with partial strobes was taken");
 
+    note("writes with a bit set outside the fields are refused");
+    apb_write_refused(`CPO_BIST_REG_CTRL, 32'h4, 4'hF);
+    apb_write_refused(`CPO_BIST_REG_CTRL, 32'h8000_0001, 4'hF);
+    apb_write_refused(`CPO_BIST_REG_IRQ_STATUS, 32'h2, 4'hF);
+    apb_write_refused(`CPO_BIST_REG_IRQ_STATUS, 32'h8000_0001, 4'hF);
+    apb_write_refused(`CPO_BIST_REG_FAULT_STATUS, 32'h3, 4'hF);
+    wait_cycles(6);
+    if (offline_req !== 4'd0) tb_error("a start with a reserved bit set was taken");
+
     note("writing 0 to IRQ_STATUS and FAULT_STATUS has no effect");
     apb_write(`CPO_BIST_REG_IRQ_STATUS, 32'd0);
     apb_write(`CPO_BIST_REG_FAULT_STATUS, 32'd0);
