@@ -48,6 +48,8 @@ reg mon_last_se;
 reg mon_last_rq;
 reg mon_last_answer;
 reg mon_last_irq;
+reg mon_last_strobe_cycle;
+reg [63:0] mon_last_scan_in;
 
 task automatic monitor_arm(input complete);
   begin
@@ -90,6 +92,8 @@ task automatic monitor_arm(input complete);
     mon_last_rq = 1'b0;
     mon_last_answer = 1'b0;
     mon_last_irq = irq_o;
+    mon_last_strobe_cycle = 1'b0;
+    mon_last_scan_in = core_scan_in[s_core*64+:64];
     mon_active = 1'b1;
   end
 endtask
@@ -248,6 +252,13 @@ always @(posedge clk) begin : port_monitor
       else if (se && ce) monitor_strobe;
       else if (!se) tb_error("scan_en low outside a capture");
       if (cr) tb_error("core_reset high in test mode");
+
+      // The scan-in register moves only at the end of a strobe cycle
+      if (core_scan_in[mon_core*64+:64] !== mon_last_scan_in && !mon_last_strobe_cycle) begin
+        $display("[%0d] scan_in of core %0d changed from %h to %h after a cycle without a strobe",
+                 cycle, mon_core, mon_last_scan_in, core_scan_in[mon_core*64+:64]);
+        tb_error("the scan-in register moved without a strobe");
+      end
     end
 
     // Exit
@@ -268,5 +279,7 @@ always @(posedge clk) begin : port_monitor
     mon_last_rq = rq;
     mon_last_answer = answer;
     mon_last_irq = irq_o;
+    mon_last_strobe_cycle = tm && se && ce;
+    mon_last_scan_in = core_scan_in[mon_core*64+:64];
   end
 end
