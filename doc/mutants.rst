@@ -253,3 +253,93 @@ checks that every rollback writes image words 0 to N-1 into both cores and count
 exactly one rollback per divergence. ``clear_pending_flush`` clears a fault while
 the checker is still undrained with its flush unacknowledged, and checks that the
 flush request stays up until the acknowledge.
+
+Logic BIST controller rows
+--------------------------
+
+Rows 32 to 61 are planted in the units of the logic BIST controller. They were drawn in one
+go, after the RTL of all seven units had landed and before any of them was run, with::
+
+    python3 dv/mutants/draw_mutants.py --table dv/mutants/mutants.tsv \
+        --files 'cpo_bist_*.v' --seed cpo-bist-mutants-1 --count 30
+
+``--files`` limits the draw to the controller's files, and the top (``cpo_bist_top.v``), which
+holds only instances and wiring, is skipped. Every line of the sequencer (``cpo_bist_seq``) and
+of the waveform unit (``cpo_bist_occ``) counts as control, as for the phase machines of the main
+block. The draw kept the table half control, so 15 of the 30 rows are control and 15 data. The
+stimulus unit (``cpo_bist_stim``) got no row.
+
+Each row names a test of the controller's own testbench (``bist:`` in the test column), which
+runs in the simulator with every checker of ``dv/sva/bist_sva.f`` bound. None of these units is
+listed in ``dv/mutants/enabled.txt`` yet, so ``make mutants`` and CI do not run them. You run
+them with::
+
+    make mutants-bist
+
+which passes every row of the seven units to the runner, listed or not.
+
+The results below are those of one run of ``make mutants-bist JOBS=2`` by hand, on
+2026-12-21 at 01:45 UTC, not of CI. Every named test passed on the unchanged design first. The
+run killed 21 rows and 9 survived. Every row of the fetch unit was followed through the edits
+made to its file since the draw.
+
+==  ==================  =======  ========  ===================  ===============================
+ID  Unit                Class    Result    Test                 Caught by
+==  ==================  =======  ========  ===================  ===============================
+32  ``cpo_bist_seq``    control  killed    offline_timeout_ack  sequencer checker
+33  ``cpo_bist_seq``    control  survived  reset_values         reloaded before use, see below
+34  ``cpo_bist_occ``    control  survived  reset_values         reloaded before use, see below
+35  ``cpo_bist_resp``   control  killed    prpg_basic           response checker
+36  ``cpo_bist_seq``    control  survived  reset_values         reloaded before use, see below
+37  ``cpo_bist_regs``   control  survived  start_busy           see below
+38  ``cpo_bist_fetch``  control  killed    det_basic            fetch checker
+39  ``cpo_bist_occ``    control  killed    reset_values         waveform checker
+40  ``cpo_bist_occ``    control  killed    prpg_basic           waveform checker
+41  ``cpo_bist_occ``    control  killed    chain_only           register check of the test
+42  ``cpo_bist_occ``    control  killed    init_range           waveform checker
+43  ``cpo_bist_occ``    control  killed    prpg_div2            waveform checker
+44  ``cpo_bist_occ``    control  killed    prpg_basic           waveform checker
+45  ``cpo_bist_seq``    control  survived  reset_values         reloaded before use, see below
+46  ``cpo_bist_occ``    control  killed    length_odd           waveform checker
+47  ``cpo_bist_resp``   data     killed    chain_only           result check of the test
+48  ``cpo_bist_fetch``  data     survived  reset_values         reloaded before use, see below
+49  ``cpo_bist_resp``   data     killed    broken_chain         response checker
+50  ``cpo_bist_regs``   data     survived  reset_values         reloaded before use, see below
+51  ``cpo_bist_port``   data     killed    every_core           port checker (``a_undisturbed``)
+52  ``cpo_bist_regs``   data     killed    register_access      register check of the test
+53  ``cpo_bist_fetch``  data     survived  fetch_error          see below
+54  ``cpo_bist_fetch``  data     killed    det_basic            fetch checker
+55  ``cpo_bist_fetch``  data     killed    det_basic            fetch checker
+56  ``cpo_bist_fetch``  data     killed    det_basic            fetch checker
+57  ``cpo_bist_regs``   data     killed    range_settings       PSLVERR check of the test
+58  ``cpo_bist_fetch``  data     killed    no_stall             fetch checker
+59  ``cpo_bist_fetch``  data     killed    det_basic            fetch checker
+60  ``cpo_bist_port``   data     killed    reset_values         test port checker
+61  ``cpo_bist_fetch``  data     survived  reset_values         reloaded before use, see below
+==  ==================  =======  ========  ===================  ===============================
+
+To choose each row's test, every row was first tried against all 48 tests of the testbench, on
+the RTL of a few commits earlier. The survivors below passed all of them there, except row 37,
+which ``start_busy`` and 35 other tests killed there. Rows 37 and 53 were then tried against all
+48 tests on the RTL of the run, and passed every one.
+
+Rows 33, 34, 36, 45, 48, 50 and 61 change the reset value of a register that is reloaded
+before any cycle reads it: a pulse register whose reader is idle in the first cycle after reset
+(``run_exit_reg``, and ``gen_clear_reg``, which clears a ring generator that reset has already
+cleared), a timeout mask and an abort flag that a start loads (``offline_mask_reg``,
+``abort_reg``), the active base address (``base_active_reg``), and the slice index and last
+burst offset of the fetch unit, which the start of a stream loads (``slice_index_reg``,
+``last_offset_reg``). They look equivalent, as rows 20 and 29 were, but this was found by
+reading the RTL. No equivalence proof was run for them.
+
+Row 37 drops ``busy_reg`` from the refusal of a START, so a START is refused only while the
+sequencer is not idle, or while it is both busy and pending. It differs from the design only in
+a cycle in which the register file is busy and the sequencer already idle. A test that writes
+START in every cycle around the fall of busy should catch it, if that cycle exists. No present
+test does.
+
+Row 53 keeps the fetch unit's error flag from ever being set, so ``fetch_error`` is reported
+for every error beat of a stream and not once. The sequencer fixes the result at the first
+report, so the ports do not change. A check in the fetch unit's checker that ``fetch_error``
+pulses at most once between two stream starts, run with an error on every beat of a burst,
+should catch it.
