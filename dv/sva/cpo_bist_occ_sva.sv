@@ -263,6 +263,20 @@ module cpo_bist_occ_sva (
     a_done_then_exit :
     assert property (run_done |-> !test_mode_next && core_reset_next);
 
+    // Cover the waveform's shapes
+    c_step_wait :
+    cover property (step_wait ##1 strobe);
+    c_init_step :
+    cover property (init_step && take);
+    c_two_pulses :
+    cover property (capture_pos == settle + 2 && pulses == 2);
+    c_longest_step :
+    cover property ((phase == PH_STEP) && strobe && (step_run == `CPO_BIST_DIVIDER_MAX - 1));
+    c_exit_on_request :
+    cover property (run_exit && (phase == PH_STEP));
+    c_exit_done :
+    cover property (exit_done);
+
 endmodule
 
 bind cpo_bist_occ cpo_bist_occ_sva u_occ_sva (

@@ -31,7 +31,31 @@ module cpo_bist_port_sva (
 
     logic [CHAINS-1:0] selected_out;
 
+    // Keep the last cycle's values in flops of the checker. Verilator mixes up $past of a net
+    // declared inside a generate loop between the loop's copies, so no property uses it there.
+    logic strobe_q;
+    logic test_start_q;
+    logic [`CPO_BIST_CORE_W-1:0] act_core_q;
+    logic [`CPO_BIST_CORES-1:0] shift_q;
+    logic [CHAINS-1:0] stim_q;
+    logic [CHAINS-1:0] selected_out_q;
+    logic [CHAINS-1:0] scan_out_q;
+    logic [`CPO_BIST_CORES*CHAINS-1:0] scan_in_q;
+
     assign selected_out = core_scan_out[int'(act_core)*CHAINS+:CHAINS];
+
+    always @(posedge clk) begin
+        strobe_q <= strobe;
+        test_start_q <= test_start;
+        act_core_q <= act_core;
+        stim_q <= stim;
+        selected_out_q <= selected_out;
+        scan_out_q <= scan_out;
+        scan_in_q <= core_scan_in;
+        for (int core = 0; core < `CPO_BIST_CORES; core++) begin
+            shift_q[core] <= strobe && test_mode_next && (int'(act_core) == core) && !test_start;
+        end
+    end
 
     // Check the strobe against the port of the core under test
     a_strobe_is_shift :
@@ -40,13 +64,13 @@ module cpo_bist_port_sva (
 
     // Check the scan-out entry register moves only at a strobe
     a_scan_out_moves_at_strobe :
-    assert property (scan_out != $past(scan_out) |-> $past(strobe) || $past(test_start));
+    assert property ($past(rst_n) && (scan_out != scan_out_q) |-> strobe_q || test_start_q);
 
     a_scan_out_takes_selected :
-    assert property ($past(strobe && !test_start) |-> scan_out == $past(selected_out));
+    assert property ($past(rst_n) && strobe_q && !test_start_q |-> scan_out == selected_out_q);
 
     a_scan_out_start_clear :
-    assert property ($past(test_start) |-> scan_out == '0);
+    assert property ($past(rst_n) && test_start_q |-> scan_out == '0);
 
     for (genvar core = 0; core < `CPO_BIST_CORES; core++) begin : g_core
         logic functional;
@@ -62,7 +86,7 @@ module cpo_bist_port_sva (
 
         // Check a core not under test is never disturbed
         a_others_functional :
-        assert property ($past(act_core) != core |-> functional);
+        assert property ($past(rst_n) && (int'(act_core_q) != core) |-> functional);
 
         a_clk_gated_only_in_test :
         assert property (!core_clk_en[core] |-> core_test_mode[core]);
@@ -78,14 +102,15 @@ module cpo_bist_port_sva (
 
         // Check the scan-in register moves only at a strobe
         a_scan_in_moves_at_strobe :
-        assert property (scan_in != $past(scan_in) |-> $past(strobe) || !core_test_mode[core]);
+        assert property ($past(
+            rst_n
+        ) && (scan_in != scan_in_q[core*CHAINS+:CHAINS]) |-> strobe_q || !core_test_mode[core]);
+
+        c_core_shifts :
+        cover property (strobe && (int'(act_core) == core));
 
         a_scan_in_takes_stim :
-        assert property ($past(
-            strobe && test_mode_next && (act_core == core) && !test_start
-        ) |-> scan_in == $past(
-            stim
-        ));
+        assert property ($past(rst_n) && shift_q[core] |-> scan_in == stim_q);
     end
 
 endmodule

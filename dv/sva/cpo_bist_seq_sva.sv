@@ -36,8 +36,21 @@ module cpo_bist_seq_sva (
     // verilog_format: on
 
     logic in_test;
+    logic [`CPO_BIST_CORES-1:0] req_q;
+    logic [`CPO_BIST_CORES-1:0] ack_q;
+    logic [`CPO_BIST_CORES-1:0] deny_q;
+    logic start_q;
     logic entered;
     logic fetch_running;
+
+    // Keep the handshake's last values in flops of the checker, because Verilator mixes up $past
+    // of a signal indexed inside a generate loop between the loop's copies
+    always @(posedge clk) begin
+        req_q   <= offline_req;
+        ack_q   <= offline_ack;
+        deny_q  <= offline_deny;
+        start_q <= cmd_start;
+    end
 
     // Track the test, its entry into test mode and the fetch
     always @(posedge clk) begin
@@ -82,21 +95,17 @@ module cpo_bist_seq_sva (
             |=> offline_req[core]);
 
         a_request_falls_after_answer :
-        assert property ($fell(
-            offline_req[core]
-        ) |-> $past(
-            offline_ack[core] || offline_deny[core]
-        ));
+        assert property ($past(
+            rst_n
+        ) && req_q[core] && !offline_req[core] |-> ack_q[core] || deny_q[core]);
 
         a_request_rises_answers_low :
-        assert property ($rose(
-            offline_req[core]
-        ) |-> $past(
-            !offline_ack[core] && !offline_deny[core]
-        ));
+        assert property ($past(
+            rst_n
+        ) && !req_q[core] && offline_req[core] |-> !ack_q[core] && !deny_q[core]);
 
         a_request_rises_on_start :
-        assert property ($rose(offline_req[core]) |-> $past(cmd_start));
+        assert property ($past(rst_n) && !req_q[core] && offline_req[core] |-> start_q);
     end
 
     // Check a test that entered test mode releases the core only after the exit reset
@@ -159,6 +168,16 @@ module cpo_bist_seq_sva (
 
     a_end_without_bursts :
     assert property (test_done && entered |-> $past(fetch_idle));
+
+    // Cover every result and the pending release
+    for (genvar result = 1; result <= 8; result++) begin : g_result
+        c_result :
+        cover property (test_done && (test_result == result));
+    end
+    c_pending_release :
+    cover property (seq_pending ##1 !seq_pending);
+    c_drain_step :
+    cover property (seq_step == `CPO_BIST_ST_DRAIN);
 
 endmodule
 
