@@ -582,9 +582,10 @@ Meeting requests
      - Released as described under `Offline handshake`_.
    * - START and ABORT in one write
      - Refused with PSLVERR.
-   * - A write of 1 to IRQ_STATUS[0] or FAULT_STATUS[0] in the cycle in which
-       a test ends
-     - The end wins. The bit stays set, so no end goes unseen.
+   * - A write of 1 to IRQ_STATUS[0] or FAULT_STATUS[0] whose access phase is
+       in the last cycle in which STATUS.BUSY reads 1
+     - The end wins. The bit stays set, so no end goes unseen. A write in the
+       next cycle, the first in which BUSY reads 0, clears it.
 
 Registers
 ---------
