@@ -702,3 +702,220 @@ In the simulator ``a_line_after_commit`` fired in ``commit_discard_8``, and
 form. In the second the checkpoint compare treats every pair of words as
 equal. In the simulator ``a_commit_words_equal`` fired in
 ``ckpt_compare_mismatch``, and the test failed on its own check as well.
+
+Logic BIST controller
+---------------------
+
+The proofs of the logic BIST controller drive ``cpo_bist_top`` whole through
+its ports from ``formal/cpo_bist_formal.sv``. Software, Chirripo-DCLS and the
+fabric are free inputs under the rules below, and a start is an APB write of
+CTRL.START like any other. The tasks are in ``formal/bist.sby``, and you run
+them with ``make formal-bist``, which starts every task of
+``formal/tasks_bist.txt`` through ``formal/run_formal.py`` and fails on any
+result but a clean pass. ``FORMAL_BIST_JOBS`` (default 2) sets how many tasks
+run at once, ``FORMAL_BIST_WORK`` the work folder (default
+``build/formal-bist/``), and ``FORMAL_ONLY`` a comma-separated list of task
+names. Each task has a time limit of 240 s.
+
+Environment
+~~~~~~~~~~~
+
+Reset is applied in the first cycle only. The environment follows these
+rules, taken from the logic BIST controller interface specification and the
+APB and AXI protocols:
+
+* An APB transfer has a setup phase followed by an access phase, with
+  address, direction, data and strobes held until PREADY. No access phase
+  comes without its setup. Addresses and data are otherwise free, so every
+  setting in its range, refused writes, aborts and starts at any time are
+  covered.
+* For each core, ``offline_ack`` and ``offline_deny`` are never high
+  together, low in the first two cycles, rise only in the cycle after the
+  request was seen high and fall only in the cycle after it was seen low.
+* ``m_axi_arready`` is free. ``m_axi_rvalid`` comes only while a beat of an
+  accepted burst is owed, with free RRESP (errors included), RID and RLAST.
+
+``core_scan_out`` and ``m_axi_rdata`` are tied to zero, because none of the
+properties depends on data values. The stimulus, the MISR and the stream
+buffer still run, and the results that depend on data are still reached
+through free settings. With zero scan-out every unmasked chain fails the chain
+check, so a passing chain test needs every chain masked, and the signature
+matches only when EXPECT is 0. What this leaves out is any trace in which a
+chain fails and another passes in one test, which the control logic does not
+distinguish.
+
+The progress task adds the following limits:
+
+* Chirripo-DCLS answers a request, and releases its answer after the request
+  falls, within A = 4 cycles (``ANSWER_MAX``).
+* The fabric accepts an AR within R = 4 cycles (``READ_MAX``), and while beats
+  are owed it never goes R cycles without returning one.
+* LENGTH is 16, PATTERNS 1 or 2, DIVIDER 1 or 2, SETTLE 2 or 3, INIT 0 to 2,
+  and a start is written only with TIMEOUT.FETCH at 8 (2^8 cycles). PULSES,
+  MODE, CHAIN_FIRST, CORE, the masks and TIMEOUT.OFFLINE are free in their
+  ranges.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Task
+     - Property, for every core
+     - Engine
+   * - ``handshake``
+     - ``offline_req`` falls only after ``offline_ack`` or ``offline_deny``
+       has been high during the request, and rises only when both were low
+       in the cycle before.
+     - ABC PDR, unbounded
+   * - ``exit_reset``
+     - When ``offline_req`` falls after the core was in test mode, a run of
+       exactly 32 cycles with ``core_reset`` high, ``core_clk_en`` high and
+       ``core_test_mode`` and ``core_scan_en`` low has ended since the last
+       cycle of test mode, and ``core_reset`` is low. ``core_reset`` is never
+       high outside such a run, and never for more than 32 cycles in a row.
+     - ABC PDR, unbounded
+   * - ``clamp``
+     - Unless the core is under test (``offline_req`` and ``offline_ack``
+       both high), it sees ``core_test_mode`` 0, ``core_scan_en`` 0,
+       ``core_clk_en`` 1, ``core_scan_in`` 0 and ``core_reset`` 0, from the
+       cycle after the reset edge on. ``core_clk_en`` is low only with
+       ``core_test_mode`` high.
+     - ABC PDR, unbounded
+   * - ``progress``
+     - While STATUS.BUSY is high, the count of busy cycles of the test never
+       exceeds the bound B below, computed from the settings the test took.
+     - smtbmc Bitwuzla, k-induction with k = 3, unbounded
+   * - ``cover_release``
+     - Cover: for each core, a release after test mode, a release of an ack
+       without test mode, and a release after a deny.
+     - smtbmc Bitwuzla, cover to depth 100
+
+The bound is the sum of the longest time of every step of a test, with
+P = 2, D = DIVIDER, S = SETTLE, N = PULSES, L = LENGTH, I = INIT in
+deterministic mode and 0 otherwise, and T = TIMEOUT.FETCH:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Part of the test
+     - Cycles
+   * - start to request, answer, ENTER and settle
+     - A + 3 + S
+   * - chain test and its check, when it runs
+     - (2L + P) x D + 3
+   * - each pattern, load and capture
+     - (I + L + P) x D + 2S + N, plus (I + L + P) x (2^T + 4) in
+       deterministic mode
+   * - unload, compare and exit
+     - (L + P) x D + 34
+   * - release, answer falling, outstanding reads and the end
+     - A + 3 + 33R
+
+B = 2A + 40 + S + chain test + PATTERNS x pattern + (L + P) x D + 33R. At
+the largest settings of the task (deterministic mode, chain test first,
+PATTERNS 2, DIVIDER 2, SETTLE 3, PULSES 2, INIT 2) B is 10,786 cycles, and in
+PRPG mode with the chain test 378 cycles.
+
+Two terms are loose on purpose. A step that waits for pattern data is bounded
+by the fetch timeout, because the step's wait either ends or the timeout ends
+the test, so each load step is charged 2^T + 4 cycles of wait. The reads still
+owed when the test leaves its core are charged R cycles for each of the 32
+beats that the stream buffer can have in flight, plus one AR. A bound that
+charges the stream waits to R instead of the timeout is not proved.
+
+The bound is shown with a ranking function: the harness computes the cycles
+left in the test from the sequencer step, the waveform unit's phase, part,
+step and pattern counters, the wait timer, the handshake and the reads in
+flight, and the task proves that the busy count plus this value never exceeds
+B. The helper invariants that make it inductive (settings in range, the
+units' copies of the settings, the sequencer step against the waveform phase
+and the request, the positions of the waveform counters, and the beat counts
+of the fetch unit) are asserted in the same task, so they are proved with it.
+``exit_reset`` has two helper invariants of the same kind, tying the reset run
+to the waveform unit's exit count.
+
+Results
+~~~~~~~
+
+Run with ``make formal-bist`` (2 tasks at a time) on a host with 8 hardware
+threads under a load average near 30, on the current RTL. The target took
+about 2 minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 26 16 14 26
+
+   * - Task
+     - Engine
+     - Wall time
+     - CPU time
+     - Result
+   * - ``progress``
+     - smtbmc Bitwuzla, k = 3
+     - 106 s
+     - 95 s
+     - pass, unbounded
+   * - ``exit_reset``
+     - ABC PDR
+     - 49 s
+     - 45 s
+     - pass, unbounded
+   * - ``cover_release``
+     - smtbmc Bitwuzla
+     - 51 s
+     - 51 s
+     - every cover reached, the release after test mode first at step 41
+       (an abort during ENTER)
+   * - ``clamp``
+     - ABC PDR
+     - 15 s
+     - 12 s
+     - pass, unbounded
+   * - ``handshake``
+     - ABC PDR
+     - 10 s
+     - 7 s
+     - pass, unbounded
+
+No property failed on the RTL. ABC PDR did not prove ``progress`` in time:
+without the ranking function, and with it but without the helper invariants,
+it reached frame 100 or so and ran out of its 240 s, and with the helper
+invariants it had not finished after 110 s, when the k-induction run had
+already passed. That task therefore uses k-induction.
+
+Four planted faults were run, each on a copy of the RTL, and each made its
+task fail: the exit reset cut to 31 cycles (``exit_reset``, at step 14), the
+clock enable of the cores not under test taken from the waveform unit
+(``clamp``, step 11), an abort in OFFLINE that drops the request before the
+answer (``handshake``, step 6), and a sequencer that never leaves ONLINE in
+deterministic mode (``progress``, induction fails).
+
+What is not proved
+~~~~~~~~~~~~~~~~~~
+
+* Reset comes in the first cycle only. A reset in mid-test is not covered.
+* The progress bound holds only at the small settings above. For other
+  settings the formula is given, and it is checked in the simulator only.
+* The wait for pattern data is bounded through the fetch timeout, not
+  through the fabric's latency.
+* The cover task does not reach a complete test with patterns within its
+  depth, only releases after an abort, an ack without test mode and a deny.
+* Data values (stimulus, signature, failing-chain record, stream contents)
+  are not checked here. The block's testbench checks them.
+
+Simulation version
+~~~~~~~~~~~~~~~~~~
+
+``formal/sva/cpo_bist_props_sva.sv`` holds the same properties as concurrent
+SVA, in a checker bound to ``cpo_bist_top``. Its progress check computes B
+from the settings in force, with A and R taken as the longest answer and read
+latency seen so far in the run, so it holds for any settings.
+``make formal-bist-sva`` runs a set of the block's tests in the simulator with
+the checker added to the block's own bound checkers, in a build folder of its
+own. On the current RTL all 17 tests of ``FORMAL_BIST_SVA_TESTS`` passed. With
+B lowered by 400 cycles in a copy of the checker, ``a_busy_bound`` fired in
+``prpg_basic``.
