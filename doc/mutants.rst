@@ -278,8 +278,9 @@ them with::
 
 which passes every row of the seven units to the runner, listed or not.
 
-The results below are those of one run of ``make mutants-bist JOBS=2`` by hand, on
-2026-12-21 at 01:45 UTC, not of CI. Every named test passed on the unchanged design first. The
+The results below are those of a run of ``make mutants-bist JOBS=2`` by hand, on 2026-12-21 at
+01:45 UTC, not of CI. A second run at 02:17 UTC, on the same RTL with a later testbench, gave
+the same result for every row. Every named test passed on the unchanged design first. The
 run killed 21 rows and 9 survived. Every row of the fetch unit was followed through the edits
 made to its file since the draw.
 
@@ -334,9 +335,12 @@ reading the RTL. No equivalence proof was run for them.
 
 Row 37 drops ``busy_reg`` from the refusal of a START, so a START is refused only while the
 sequencer is not idle, or while it is both busy and pending. It differs from the design only in
-a cycle in which the register file is busy and the sequencer already idle. A test that writes
-START in every cycle around the fall of busy should catch it, if that cycle exists. No present
-test does.
+a cycle in which the register file is busy and the sequencer already idle. That cycle exists, as
+reading the RTL shows: the sequencer is idle in the cycle in which it signals the end of a test,
+and busy falls only at the end of that cycle. A START whose access phase falls in that last busy
+cycle is refused by the design and taken by the copy, so a test that writes START in every cycle
+around the fall of busy and expects PSLVERR while STATUS.BUSY reads 1 should catch it. No
+present test does.
 
 Row 53 keeps the fetch unit's error flag from ever being set, so ``fetch_error`` is reported
 for every error beat of a stream and not once. The sequencer fixes the result at the first
