@@ -554,6 +554,59 @@ task automatic test_clear_at_end;
   end
 endtask
 
+// START in the last cycle in which BUSY reads 1 is refused, and in the next one taken
+task automatic test_start_end_cycle;
+  reg [63:0] length;
+  reg [63:0] first_start;
+  begin
+    svc(SVC_BOOT, 0);
+    s_chain_first = 1'b0;
+    note("a reference run sets the end cycle");
+    svc(SVC_RUN, `RES(PASS));
+    length = mon_irq_rise - mon_start;
+    $display("measured: busy fell %0d cycles after the start, the answer %0d", length,
+             mon_answer_fall - mon_start);
+
+    note("STATUS read in the cycle before busy falls");
+    svc(SVC_PREPARE, `RES(PASS));
+    svc(SVC_START, 0);
+    apb_when = mon_start + length - 1;
+    apb_expect(`CPO_BIST_REG_STATUS, 32'd1, 32'h0000_0001);
+    if (apb_cycle != mon_start + length - 1) tb_error("the read missed its cycle");
+    svc(SVC_FINISH, 0);
+    if (mon_irq_rise - mon_start != length) tb_error("the test length changed between runs");
+
+    note("START in the cycle before busy falls is refused");
+    svc(SVC_PREPARE, `RES(PASS));
+    svc(SVC_START, 0);
+    apb_when = mon_start + length - 1;
+    apb_write_refused(`CPO_BIST_REG_CTRL, 32'd1, 4'hF);
+    if (apb_cycle != mon_start + length - 1) tb_error("the start missed its cycle");
+    svc(SVC_FINISH, 0);
+    if (mon_irq_rise - mon_start != length) tb_error("the test length changed between runs");
+    wait_cycles(20);
+    if (offline_req !== 4'd0) tb_error("a refused start raised offline_req");
+    expect_status(`RES(PASS), 1'b0, 1'b0);
+    apb_expect(`CPO_BIST_REG_TEST_COUNT, test_count, 32'hFFFF_FFFF);
+
+    note("START in the cycle in which busy falls is taken");
+    svc(SVC_PREPARE, `RES(PASS));
+    svc(SVC_START, 0);
+    first_start = mon_start;
+    wait (mon_answer_fall != 64'd0);
+    apb_when = first_start + length;
+    svc(SVC_START, 0);
+    if (apb_cycle != first_start + length) tb_error("the start missed its cycle");
+    expect_status(`RES(PASS), 1'b1, 1'b0);
+    test_count = test_count + 1;
+    apb_expect(`CPO_BIST_REG_TEST_COUNT, test_count, 32'hFFFF_FFFF);
+    apb_write(`CPO_BIST_REG_IRQ_STATUS, 32'd1);
+    // Forget the first test's end, which the monitor saw after it was armed for the second
+    mon_irq_rise = 64'd0;
+    svc(SVC_FINISH, 0);
+  end
+endtask
+
 task automatic run_ctrl_test(output found);
   begin
     found = 1'b1;
@@ -578,6 +631,7 @@ task automatic run_ctrl_test(output found);
     else if (test_name == "error_abort_same_cycle") test_error_abort_same_cycle;
     else if (test_name == "abort_offline_timeout") test_abort_offline_timeout;
     else if (test_name == "clear_at_end") test_clear_at_end;
+    else if (test_name == "start_end_cycle") test_start_end_cycle;
     else found = 1'b0;
   end
 endtask
