@@ -607,6 +607,54 @@ task automatic test_start_end_cycle;
   end
 endtask
 
+// Error responses on eight beats in a row: the first one ends the test
+task automatic test_fetch_error_beats;
+  reg [63:0] first_error;
+  reg [63:0] limit;
+  integer errors;
+  begin
+    svc(SVC_BOOT, 0);
+    s_mode = `CPO_BIST_MODE_DET;
+    s_chain_first = 1'b0;
+    s_length = 17'd120;
+    set_all_lengths(0, 120);
+    s_patterns = 25'd8;
+    mem.error_enable = 1'b1;
+    mem.error_address = {s_base[39:7] + 33'd1, 7'd0};
+    mem.error_resp = 2'b10;
+    note("SLVERR on every beat of the second burst");
+    svc(SVC_PREPARE, `RES(FETCH_ERROR));
+    svc(SVC_START, 0);
+
+    // Move the error address one beat on after each error beat
+    errors = 0;
+    first_error = 64'd0;
+    limit = cycle + 64'd20000;
+    while (errors < 8 && cycle < limit) begin
+      @(negedge clk);
+      if (m_axi_rvalid && m_axi_rresp[1]) begin
+        if (errors == 0) first_error = cycle;
+        errors = errors + 1;
+        mem.error_address = mem.error_address + 40'h10;
+      end
+    end
+    mem.error_enable = 1'b0;
+    $display("measured: %0d error beats from cycle %0d", errors, first_error);
+    if (errors != 8) tb_error("fewer than eight error beats were sent");
+
+    svc(SVC_WAIT_END, 0);
+    if (mem.last_present_cycle > first_error + 2)
+      tb_error("a read address was presented later than the second cycle after the first error");
+    expect_exit_after(first_error, "the first error response");
+    svc(SVC_RESULTS, 0);
+    svc(SVC_CLEAR, 0);
+
+    note("an immediate second test passes");
+    s_base = s_base + 40'h1_0000;
+    svc(SVC_RUN, `RES(PASS));
+  end
+endtask
+
 task automatic run_ctrl_test(output found);
   begin
     found = 1'b1;
@@ -632,6 +680,7 @@ task automatic run_ctrl_test(output found);
     else if (test_name == "abort_offline_timeout") test_abort_offline_timeout;
     else if (test_name == "clear_at_end") test_clear_at_end;
     else if (test_name == "start_end_cycle") test_start_end_cycle;
+    else if (test_name == "fetch_error_beats") test_fetch_error_beats;
     else found = 1'b0;
   end
 endtask

@@ -243,6 +243,20 @@ module cpo_bist_fetch_sva (
     assert property (fetch_error |-> m_axi_rvalid && m_axi_rready &&
         ((m_axi_rresp == 2'b10) || (m_axi_rresp == 2'b11)));
 
+    // Count error reports since the last stream start
+    logic [1:0] error_pulses;
+
+    always @(posedge clk) begin
+        if (!rst_n || fetch_start) begin
+            error_pulses <= 2'd0;
+        end else if (fetch_error && (error_pulses != 2'd2)) begin
+            error_pulses <= error_pulses + 2'd1;
+        end
+    end
+
+    a_error_pulse_once :
+    assert property (fetch_error |-> error_pulses == 2'd0);
+
     // Check the slave answers only bursts asked for
     a_beat_owed :
     assert property (m_axi_rvalid && m_axi_rready |-> model_owed > 0);
