@@ -205,12 +205,16 @@ def prove_row(ident, name, rtl_copy, folder, timeout, moved):
 
 def miter_row(ident, name, rtl_copy, folder, timeout, moved):
     """Prove the mutated copy equal to the unchanged design with a SymbiYosys miter."""
+    # A miter shared by several rows takes the planted flop after a second colon
+    name, _, flop = name.partition(":")
     script = os.path.join(os.path.dirname(os.path.abspath(__file__)), "sby", name + ".py")
     if not os.path.exists(script):
         return ident, "NO-TEST", moved + f"no miter script {script}"
     limit = min(timeout, MITER_LIMIT)
     command = [sys.executable, script, "--gold", "rtl", "--copy", rtl_copy,
                "--work", os.path.join(folder, "miter"), "--timeout", str(limit)]
+    if flop:
+        command += ["--flop", flop]
     try:
         run = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                              timeout=limit + 60)
