@@ -24,6 +24,10 @@ include tools/equiv.mk tools/gls.mk
 include tools/bist.mk dv/bist/bist.mk
 include dv/coverage/coverage.mk
 include formal/formal.mk
+include formal/formal_bist.mk
+
+# The logic BIST controller's proofs run with the main block's
+formal: formal-bist
 
 .PHONY: all lint test elab mutants mutants-bist mutants-draw model clean format format-check \
         lint-verilator lint-slang lint-bist-verilator lint-bist-slang test-verilator test-icarus test-sim test-gate test-gate-sim \
