@@ -208,6 +208,92 @@ and run at LINES = 256 and LINES = 8.
      - A primary W beat bypasses the order queue while the queue is empty.
      - ``stream_skew1``, ``stream_skew16``, ``stream_forward``.
 
+Logic BIST controller and the offline handshake
+-----------------------------------------------
+
+The plan of the logic BIST controller and of the offline handshake that it
+needs in Chirripo-DCLS was reviewed in the same way. Rows B1 and B5 are covered
+by the top-level tests of ``dv/tests/tests.txt`` and rows B2 to B6 by the tests of
+the controller's own testbench (``dv/bist/tests.txt``, named ``bist.<name>``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 9 29 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - Core 1 of a split pair goes offline after a drain alone. Its dirty L1D
+       lines are lost at ``core_reset``, so memory keeps stale data, and a
+       device read still outstanding returns after the isolation, where it
+       blocks the pair's R path or reaches the freshly reset core.
+     - critical
+     - An accepted request drains and then flushes the core, and
+       ``offline_ack`` rises only on ``flush_ack``. A drain or flush that
+       reaches its timeout is answered by ``offline_deny``.
+     - ``offline_dirty_device`` (dirty lines and a slow device read at the
+       request, every dirty byte checked in memory after the ack, final memory
+       against the reference model, the partner's reads timed through the
+       isolation), ``offline_deny_timeout``.
+   * - B2
+     - The scan-in and scan-out pipeline flops move every cycle while the
+       stimulus and the MISR move on the shift strobe. At divider 2 a good
+       core's chain test reads 1100 for 0011, and in deterministic mode a
+       stall skips a stimulus bit.
+     - critical
+     - Every scan-path register moves only on the strobe, and a load has
+       LENGTH + P strobes with P = 2.
+     - ``bist.prpg_div2``, ``bist.prpg_div16``, ``bist.det_div2``,
+       ``bist.det_div16`` (signatures and chain tests against the reference
+       model), ``bist.random_fabric`` (random stream stalls), and the strobe
+       checks of ``cpo_bist_port_sva``, ``cpo_bist_stim_sva`` and
+       ``cpo_bist_resp_sva``.
+   * - B3
+     - LENGTH 4,096 with one chain of 4,095 flops. A chain test that compares
+       every chain with one phase of 0011 fails the short chain on a good core
+       and raises the fault.
+     - major
+     - Each chain's output must be the inverse of its own output two steps
+       earlier, which holds at any phase.
+     - ``bist.unequal_chains`` (chains of many lengths down to 1 pass),
+       ``bist.length_4096`` (chains of 4,095 and 1,000 flops),
+       ``bist.broken_chain`` and ``bist.stuck_chain`` (first failing chain and
+       count).
+   * - B4
+     - An abort with bursts outstanding at long latency, then an immediate
+       deterministic test that takes the old beats as its stream or overflows
+       the buffer. The same after a fetch timeout.
+     - major
+     - A test ends only when no burst is outstanding, and beats that arrive
+       after the stream stopped are dropped.
+     - ``bist.fetch_error``, ``bist.fetch_timeout`` and ``bist.abort_bursts``,
+       each followed at once by a second test whose signature must match.
+   * - B5
+     - An offline drain runs for 500 cycles and a lock request for the pair is
+       taken meanwhile, so the entry copies into the isolated core. A pair
+       that faults while a core is offline releases that core from reset
+       inside the faulted pair.
+     - major
+     - A core counts as offline from acceptance until ``offline_ack`` falls.
+       Mode requests and fault clears are refused in that window, a
+       same-cycle tie goes to the mode request, and in fault mode
+       ``drain_req`` stays high at the release.
+     - ``offline_mode_window`` (a MODE_REQ write in every cycle of the window
+       and in the acceptance cycle, a FAULT_CLEAR in the window),
+       ``offline_pair_fault`` (a write error in the post-exit drain while a
+       core is offline, release, fault clear), and the sequencer proof's
+       ``offline`` task.
+   * - B6
+     - Bursts of 16 beats, issued only when a 32-beat buffer has room for all
+       of them, leave the stream dry on every burst at 256-cycle latency.
+     - minor
+     - Bursts of at most 8 beats into a 32-beat buffer.
+     - ``bist.no_stall`` (no stall at divider 1 with a first beat 256 cycles
+       after its address, then a beat a cycle).
+
 Tests run without the fix
 -------------------------
 
@@ -303,6 +389,12 @@ a failure of the test.
        and ``device_hold_skews`` fail on ``a_hold_in_lock``.
        ``gate.discard_state`` passes.
      - All five pass, so the testbench alone does not show the row.
+   * - B1
+     - An offline request is acknowledged at the drain ack, with no flush step
+       (one line of ``cpo_seq.v``).
+     - ``offline_dirty_device`` fails on its own cycle check of the
+       handshake ("an answer in the first cycle of the flush").
+     - Not run.
 
 Row 4 is only partly covered by its fault. The responder that answers the
 checker's outstanding requests is a unit of its own (``cpo_chk_responder``), so
@@ -317,7 +409,8 @@ it has no fault either.
 Every fault is shown with the checkers. Without them, row 12 is not shown and
 the other rows are, so ``make review-faults-bare`` fails today. The results of
 rows 3 and 12 above come from the runner with ``--only 3,12``, with and without
-``--without-checkers``, on seed 1. ``device_compare_replay`` also fails on its
+``--without-checkers``, on seed 1. Row B1's result comes from the runner with
+``--only B1``, with the checkers, on seed 1. ``device_compare_replay`` also fails on its
 copy at seeds 2 and 3, and both new tests pass on the design at seeds 1 to 3
 (``device_compare_replay`` also at seed 4). The tests that pass on their copy
 do so for these reasons:
