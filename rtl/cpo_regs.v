@@ -311,6 +311,8 @@ module cpo_regs (
             wire in_fault;
             wire clear_accept;
             wire clear_refuse;
+            reg mode_armed_reg;
+            reg clear_armed_reg;
 
             assign pair_hit[pair] = (block == BASE);
             assign pair_mapped[pair] = mapped;
@@ -496,6 +498,21 @@ module cpo_regs (
                 end
             end
 
+            // Arm the refusal count in the setup phase
+            // The count's enable must not start at PSEL, because synthesis feeds it in as the
+            // carry of the counter's increment, a 32-stage chain that misses the clock.
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    mode_armed_reg  <= 1'b0;
+                    clear_armed_reg <= 1'b0;
+                end else begin
+                    mode_armed_reg <= decode_en && pair_hit[pair] && s_apb_pwrite &&
+                        !static_error_next && (offset == `CPO_REG_MODE_REQ);
+                    clear_armed_reg <= decode_en && pair_hit[pair] && s_apb_pwrite &&
+                        !static_error_next && (offset == `CPO_REG_FAULT_CLEAR);
+                end
+            end
+
             // Count events
             always @(posedge clk) begin
                 if (!rst_n) begin
@@ -521,7 +538,8 @@ module cpo_regs (
                         exit_count_reg <= exit_count_reg + 1'b1;
                     end
                     // A clear refused while a core is offline counts, unlike other refused clears
-                    if (mode_refuse || (clear_write && (|st_offline[2*pair+:2]))) begin
+                    if ((mode_armed_reg && !mode_req_ready[pair]) ||
+                        (clear_armed_reg && (|st_offline[2*pair+:2]))) begin
                         refused_count_reg <= refused_count_reg + 1'b1;
                     end
                     if (ev_proterr[pair]) begin
