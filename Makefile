@@ -5,6 +5,7 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 SEEDS ?= 1
 RTL_F := rtl/cpo_top.f
+BIST_RTL_F := rtl/cpo_bist_top.f
 SVA_F := dv/sva/sva.f
 TB_F := dv/tb/tb.f
 TESTS := dv/tests/tests.txt
@@ -20,17 +21,18 @@ include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
 include tools/equiv.mk tools/gls.mk
+include tools/bist.mk dv/bist/bist.mk
 include dv/coverage/coverage.mk
 include formal/formal.mk
 
-.PHONY: all lint test elab mutants mutants-draw model clean format format-check \
-        lint-verilator lint-slang test-verilator test-icarus test-sim test-gate test-gate-sim \
+.PHONY: all lint test elab mutants mutants-bist mutants-draw model clean format format-check \
+        lint-verilator lint-slang lint-bist-verilator lint-bist-slang test-verilator test-icarus test-sim test-gate test-gate-sim \
         fault-copies review-faults review-faults-bare
 
 all: lint test elab
 
 # Lint every shipped build
-lint: format-check lint-verilator lint-slang
+lint: format-check lint-verilator lint-slang lint-bist-verilator lint-bist-slang
 
 # Format the RTL with the project's settings
 VERIBLE_FORMAT ?= verible-verilog-format
@@ -66,8 +68,27 @@ lint-slang:
 	$(SLANG) -Irtl -DCPO_ASAP7 -f $(RTL_F) -f dv/models/models.f --top cpo_top $(SLANG_FLAGS)
 	@echo "lint: slang passed"
 
+# The logic BIST controller has one build, with its stream buffer in flops
+lint-bist-verilator:
+	@echo "lint: verilator, logic BIST controller"
+	$(VERILATOR) --lint-only -Wall -Irtl -f $(BIST_RTL_F) --top-module cpo_bist_top
+	@echo "lint: verilator passed on the logic BIST controller"
+
+# Slang waivers of the logic BIST controller:
+#   arith-op-mismatch: a slice index times a width macro (integer) selects a packed lane, as intended
+#   unused-port: PPROT, RID and RLAST are accepted and ignored, because every register is open to
+#   every master, every read response belongs to the one ID the controller uses, and the fetch
+#   unit counts the beats of each burst itself
+BIST_SLANG_FLAGS := -Weverything -Werror -Wno-arith-op-mismatch -Wno-unused-port
+
+lint-bist-slang:
+	@echo "lint: slang, logic BIST controller"
+	$(SLANG) -Irtl -f $(BIST_RTL_F) --top cpo_bist_top $(BIST_SLANG_FLAGS)
+	@echo "lint: slang passed on the logic BIST controller"
+
 # Self-checking tests
-test: test-sim test-gate-sim test-verilator test-gate test-icarus fault-copies
+test: test-sim test-gate-sim test-verilator test-gate test-icarus fault-copies \
+    test-bist-sim test-bist-verilator test-bist-icarus
 
 # Verilator runs every test on the coverage builds (dv/coverage/coverage.mk), so that
 # make coverage reuses these runs instead of building and running everything again
@@ -120,12 +141,24 @@ elab: | $(BUILD)
 	$(ELAB_CMD)
 	@echo "elab: ASAP7 macro build"
 	$(ELAB_ASAP7_CMD)
+	@echo "elab: logic BIST controller"
+	$(ELAB_BIST_CMD)
 	@echo "elab: passed"
 
 # Planted faults, applied to a copy
 mutants: | $(BUILD)
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --enabled dv/mutants/enabled.txt \
-	    --work $(BUILD)/mutants --jobs $(JOBS) --top-run "$(MUTANT_TOP_RUN)" --gate-run "$(MUTANT_GATE_RUN)"
+	    --work $(BUILD)/mutants --jobs $(JOBS) --top-run "$(MUTANT_TOP_RUN)" --gate-run "$(MUTANT_GATE_RUN)" \
+	    --bist-run "$(MUTANT_BIST_RUN)"
+
+# Planted faults of the logic BIST controller, whether or not their units are listed (outside CI)
+BIST_MUTANT_UNITS := cpo_bist_seq cpo_bist_occ cpo_bist_port cpo_bist_stim cpo_bist_resp cpo_bist_fetch \
+    cpo_bist_regs
+
+mutants-bist: | $(BUILD)
+	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --enabled dv/mutants/enabled.txt \
+	    --units "$(BIST_MUTANT_UNITS)" --work $(BUILD)/mutants-bist --jobs $(JOBS) \
+	    --top-run "$(MUTANT_TOP_RUN)" --gate-run "$(MUTANT_GATE_RUN)" --bist-run "$(MUTANT_BIST_RUN)"
 
 mutants-draw:
 	python3 dv/mutants/draw_mutants.py --table dv/mutants/mutants.tsv
