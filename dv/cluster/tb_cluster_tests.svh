@@ -211,7 +211,16 @@ task automatic test_split_pair0;
     b_init = 4'd3;
     b_chain_first = 1'b0;
     b_patterns = 25'd5;
-    bist_run(1, RES_PASS);
+    bist_start(1, RES_PASS);
+
+    // A lock request for the pair is refused while its core is under test
+    while (!core_test_mode[1]) @(negedge clk);
+    reg_expect(pair_reg(0, `CPO_REG_STATUS), 32'h0200_0000, 32'h0300_0003);
+    reg_refused(pair_reg(0, `CPO_REG_MODE_REQ), 32'd1, 4'hF);
+    bist_wait_end(400000);
+    bist_check();
+    expect_restart(1, 4000);
+    reg_expect(pair_reg(0, `CPO_REG_CNT_REFUSED), 32'd1, 32'hFFFF_FFFF);
     reg_expect(pair_reg(0, `CPO_REG_CNT_OFFLINE_DENY), 32'd0, 32'hFFFF_FFFF);
     expect_pair_mode(0, `CPO_MODE_SPLIT);
     expect_pair_clean(0);
@@ -249,7 +258,8 @@ task automatic test_split_pair0;
   end
 endtask
 
-// Every core in turn, a test while the other pair is locked, and a request for a locked core
+// Every core in turn, lock entries of the other pair during a test and before one, and a
+// request for a core of a locked pair
 task automatic test_every_core;
   integer core;
   integer retired[0:3];
@@ -262,7 +272,19 @@ task automatic test_every_core;
       b_init = 4'd2;
       b_seed = mix64(seed + core) | 64'd1;
       b_base = b_base + 40'h400;
-      bist_run(core, RES_PASS);
+      if (core != 2) bist_run(core, RES_PASS);
+      else begin
+        // The other pair takes a lock request while core 2 is under test
+        bist_start(core, RES_PASS);
+        while (!core_test_mode[2]) @(negedge clk);
+        note("pair 0 entering lock while core 2 is under test");
+        setup_boot(0);
+        enter_lock(0, 2, 64, 4096);
+        bist_wait_end(400000);
+        bist_check();
+        expect_restart(core, 4000);
+        exit_lock(0);
+      end
     end
     for (core = 0; core < 2; core = core + 1) begin
       reg_expect(pair_reg(core, `CPO_REG_CNT_OFFLINE_DENY), 32'd0, 32'hFFFF_FFFF);

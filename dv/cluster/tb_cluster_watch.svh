@@ -28,7 +28,8 @@ initial begin : watch_init
   last_rst_n = 1'b0;
 end
 
-// Arm the restart watch when a core leaves the BIST controller's reset or the cluster reset
+// Count read beats, and catch each core's first retirement once it leaves the BIST controller's
+// reset or the cluster reset
 always @(posedge clk) begin : core_watch
   integer core;
   for (core = 0; core < 4; core = core + 1) begin
