@@ -22,6 +22,7 @@ include tools/synth.mk
 include tools/pnr.mk
 include tools/equiv.mk tools/gls.mk
 include tools/bist.mk dv/bist/bist.mk
+include tools/cluster.mk dv/cluster/cluster.mk
 include dv/coverage/coverage.mk
 include formal/formal.mk
 include formal/formal_bist.mk
@@ -92,7 +93,8 @@ lint-bist-slang:
 
 # Self-checking tests
 test: test-sim test-gate-sim test-verilator test-gate test-icarus fault-copies \
-    test-bist-sim test-bist-verilator test-bist-icarus
+    test-bist-sim test-bist-verilator test-bist-icarus \
+    test-cluster-sim test-cluster-verilator test-cluster-icarus
 
 # Verilator runs every test on the coverage builds (dv/coverage/coverage.mk), so that
 # make coverage reuses these runs instead of building and running everything again
