@@ -1,8 +1,8 @@
 Planted faults
 ==============
 
-The planted-fault table ``dv/mutants/mutants.tsv`` holds thirty one-line faults in
-the RTL. They are deliberate test bugs, used to measure whether the tests notice a
+The planted-fault table ``dv/mutants/mutants.tsv`` holds sixty one-line faults in
+the RTL, thirty in the main block and thirty in the logic BIST controller. They are deliberate test bugs, used to measure whether the tests notice a
 wrong line, and each one is only ever applied to a copy of ``rtl/``. The first
 thirty lines were drawn once with ``shuf`` across the units by
 ``dv/mutants/draw_mutants.py``, fifteen from control logic and fifteen from data
@@ -192,15 +192,23 @@ held 14 control and 15 data rows. It changes the commit wait of ``cpo_ckpt`` fro
 Results
 -------
 
-The last full run of ``make mutants JOBS=3`` ran on 2026-12-20 from 20:52 to 21:10
-UTC, with every unit listed in ``dv/mutants/enabled.txt``. It ran all 30 rows of
-twelve units, and all 30 passed: 23 killed, 5 proved equal and 2 waived. The miter
-of row 28 took 167 s, and the eqy job of row 22 about 10 minutes of its 15.
+The last full run of ``make mutants JOBS=3`` ran on 2026-12-21 from 02:31:19 to 02:45:57
+UTC (14 min 38 s), with every unit listed in ``dv/mutants/enabled.txt``, the seven units of the
+logic BIST controller included. It ran all 60 rows, and all 60 passed: 46 killed, 12 proved
+equal and 2 waived. The 30 rows of the main block gave the results in the table below, as in
+the runs before (23 killed, 5 proved equal and 2 waived), and the 30 rows of the controller are
+given under `Logic BIST controller rows`_ (23 killed and 7 proved equal). The miter of row 28
+took 112 s, and the eqy jobs of rows 5 and 22 took 544 s and 563 s side by side. The load
+average was about 15 on the 8 cores while the main block's rows ran.
+
+The run before it, on 2026-12-20 from 20:52 to 21:10 UTC, ran the 30 rows of the main block
+alone, with the same results. The miter of row 28 then took 167 s, and the eqy job of row 22
+about 10 minutes of its 15.
 
 The same 30 rows passed again in ``.ci/run`` from a fresh clone on 8 cores, on the RTL with
 every fault-path fix: 23 killed, 5 proved equal and 2 waived.
 
-The machine is shared, and the run before it (19:59 to 20:26 UTC, at a load
+The machine is shared, and an earlier run on 2026-12-20 (19:59 to 20:26 UTC, at a load
 average of 40 to 49 on 8 cores) gave the same results except for rows 5 and 22,
 whose eqy jobs reached the 15-minute limit and failed as ``NOT-PROVED``. The miter
 of row 28 then took 529 s of its 600 s. On a busy machine the two eqy jobs of
@@ -269,81 +277,123 @@ of the waveform unit (``cpo_bist_occ``) counts as control, as for the phase mach
 block. The draw kept the table half control, so 15 of the 30 rows are control and 15 data. The
 stimulus unit (``cpo_bist_stim``) got no row.
 
-Each row names a test of the controller's own testbench (``bist:`` in the test column), which
-runs in the simulator with every checker of ``dv/sva/bist_sva.f`` bound. None of these units is
-listed in ``dv/mutants/enabled.txt`` yet, so ``make mutants`` and CI do not run them. You run
-them with::
+A row that names a test of the controller's own testbench (``bist:`` in the test column) runs it
+in the simulator with every checker of ``dv/sva/bist_sva.f`` bound. All seven units are listed in
+``dv/mutants/enabled.txt``, so ``make mutants`` and CI run these rows with the others. To run
+only the controller's rows, whether or not their units are listed, you use::
 
     make mutants-bist
 
-which passes every row of the seven units to the runner, listed or not.
+Miter proofs of the controller rows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The results below are those of a run of ``make mutants-bist JOBS=2`` by hand, on 2026-12-21 at
-01:45 UTC, not of CI. A second run at 02:17 UTC, on the same RTL with a later testbench, gave
-the same result for every row. Every named test passed on the unchanged design first. The
-run killed 21 rows and 9 survived. Every row of the fetch unit was followed through the edits
-made to its file since the draw.
+Rows 33, 34, 36, 45, 48, 50 and 61 change the reset value of a register that is reloaded before
+any cycle reads it:
 
-==  ==================  =======  ========  ===================  ===============================
-ID  Unit                Class    Result    Test                 Caught by
-==  ==================  =======  ========  ===================  ===============================
-32  ``cpo_bist_seq``    control  killed    offline_timeout_ack  sequencer checker
-33  ``cpo_bist_seq``    control  survived  reset_values         reloaded before use, see below
-34  ``cpo_bist_occ``    control  survived  reset_values         reloaded before use, see below
-35  ``cpo_bist_resp``   control  killed    prpg_basic           response checker
-36  ``cpo_bist_seq``    control  survived  reset_values         reloaded before use, see below
-37  ``cpo_bist_regs``   control  survived  start_busy           see below
-38  ``cpo_bist_fetch``  control  killed    det_basic            fetch checker
-39  ``cpo_bist_occ``    control  killed    reset_values         waveform checker
-40  ``cpo_bist_occ``    control  killed    prpg_basic           waveform checker
-41  ``cpo_bist_occ``    control  killed    chain_only           register check of the test
-42  ``cpo_bist_occ``    control  killed    init_range           waveform checker
-43  ``cpo_bist_occ``    control  killed    prpg_div2            waveform checker
-44  ``cpo_bist_occ``    control  killed    prpg_basic           waveform checker
-45  ``cpo_bist_seq``    control  survived  reset_values         reloaded before use, see below
-46  ``cpo_bist_occ``    control  killed    length_odd           waveform checker
-47  ``cpo_bist_resp``   data     killed    chain_only           result check of the test
-48  ``cpo_bist_fetch``  data     survived  reset_values         reloaded before use, see below
-49  ``cpo_bist_resp``   data     killed    broken_chain         response checker
-50  ``cpo_bist_regs``   data     survived  reset_values         reloaded before use, see below
-51  ``cpo_bist_port``   data     killed    every_core           port checker (``a_undisturbed``)
-52  ``cpo_bist_regs``   data     killed    register_access      register check of the test
-53  ``cpo_bist_fetch``  data     survived  fetch_error          see below
-54  ``cpo_bist_fetch``  data     killed    det_basic            fetch checker
-55  ``cpo_bist_fetch``  data     killed    det_basic            fetch checker
-56  ``cpo_bist_fetch``  data     killed    det_basic            fetch checker
-57  ``cpo_bist_regs``   data     killed    range_settings       PSLVERR check of the test
-58  ``cpo_bist_fetch``  data     killed    no_stall             fetch checker
-59  ``cpo_bist_fetch``  data     killed    det_basic            fetch checker
-60  ``cpo_bist_port``   data     killed    reset_values         test port checker
-61  ``cpo_bist_fetch``  data     survived  reset_values         reloaded before use, see below
-==  ==================  =======  ========  ===================  ===============================
+* ``run_exit_reg`` (row 33) is a pulse whose reader is idle in the first cycle after reset.
+* ``gen_clear_reg`` (row 34) clears a ring generator that reset has already cleared.
+* ``offline_mask_reg`` and ``abort_reg`` (rows 36 and 45) are the offline timeout mask and the
+  abort flag, which a start loads.
+* ``base_active_reg`` (row 50) is the active base address, which a start loads.
+* ``slice_index_reg`` and ``last_offset_reg`` (rows 48 and 61) are the slice index and the last
+  burst offset of the fetch unit, which the start of a stream loads.
 
-To choose each row's test, every row was first tried against all 48 tests of the testbench, on
-the RTL of a few commits earlier. The survivors below passed all of them there, except row 37,
-which ``start_busy`` and 35 other tests killed there. Rows 37 and 53 were then tried against all
-48 tests on the RTL of the run, and passed every one.
+No test can catch them, so each is proved equal to the design on the whole controller by
+``dv/mutants/sby/bist_miter.py``. The test column names the script and the flattened name of
+the planted flop, for example ``sby:bist_miter:u_seq.run_exit_reg``, and the runner passes the
+flop to the script. The miter is built as the one of row 28, with these differences:
 
-Rows 33, 34, 36, 45, 48, 50 and 61 change the reset value of a register that is reloaded
-before any cycle reads it: a pulse register whose reader is idle in the first cycle after reset
-(``run_exit_reg``, and ``gen_clear_reg``, which clears a ring generator that reset has already
-cleared), a timeout mask and an abort flag that a start loads (``offline_mask_reg``,
-``abort_reg``), the active base address (``base_active_reg``), and the slice index and last
-burst offset of the fetch unit, which the start of a stream loads (``slice_index_reg``,
-``last_offset_reg``). They look equivalent, as rows 20 and 29 were, but this was found by
-reading the RTL. No equivalence proof was run for them.
+* Both copies are the whole controller (``cpo_bist_top``), flattened, with the stream buffer
+  mapped to flops. The planted copy reads the design's flops in place of its own, the planted
+  flop aside.
+* Every output of the controller must agree in every cycle. Every other flop of the planted
+  copy must agree with the design's from the first cycle after reset. The planted flop itself may
+  differ in any cycle, because its reload can wait as long as software waits to start a test.
+* Five rows are proved by ``abc pdr``, which finds the needed invariant by itself. For rows 36
+  and 48 it did not finish within 2 minutes (row 36 was stopped after 152 s at frame 461, still
+  walking the offline timer, and row 48 passed after 134 s). For these two the script also
+  asserts the state in which the design must be while the planted flop differs, and the whole
+  miter is proved by k-induction (``smtbmc`` with yices, depth 2), which is also unbounded.
+  These facts are proved with the rest, not assumed:
+
+  - Row 36: the sequencer is in IDLE (``u_seq.state_reg`` is 0), because only a start leaves
+    IDLE and every start loads the mask.
+  - Row 48: the fetch unit is idle, with no burst outstanding, no beat buffered and the head
+    beat invalid and cleared, because no burst is asked for before the first stream start, and
+    that start clears the slice index.
+
+Like the other proofs, the miter starts from a reset and says nothing about the cycles before
+the first one.
+
+To check that the miter can fail, it was run by hand on three copies that must differ. Row 60's
+copy (``clk_en_reg`` of the port unit resets low) failed under ``abc pdr`` in 12 s. A copy of
+row 36 that also keeps the mask at a start with the reset timeout setting, and a copy of row 48
+whose stream start also leaves the slice index alone, each failed its state check in the
+induction step after about 10 s.
+
+Results of the controller rows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A run of these rows by hand, on 2026-12-21 at 01:45 UTC and before the proofs and the two new
+tests below, killed 21 rows and left rows 33, 34, 36, 37, 45, 48, 50, 53 and 61 surviving. The
+results below are those of the full run given under `Results`_. Every named test passed on
+the unchanged design first. All 30 rows passed: 23 killed and 7 proved equal, with no waiver.
+Every row of the fetch unit was followed through the edits made to its file since the draw. The
+30 rows ran from 02:40:50 to 02:43:05 UTC, 2 min 15 s of wall time, beside the last two eqy
+jobs of the main block.
+
+==  ==================  =======  ============  ========================  ===============================
+ID  Unit                Class    Result        Test or proof             Caught by
+==  ==================  =======  ============  ========================  ===============================
+32  ``cpo_bist_seq``    control  killed        offline_timeout_ack       sequencer checker
+33  ``cpo_bist_seq``    control  proved equal  bist_miter                ``abc pdr``, 43 s
+34  ``cpo_bist_occ``    control  proved equal  bist_miter                ``abc pdr``, 22 s
+35  ``cpo_bist_resp``   control  killed        prpg_basic                response checker
+36  ``cpo_bist_seq``    control  proved equal  bist_miter                k-induction, 12 s
+37  ``cpo_bist_regs``   control  killed        start_end_cycle           PSLVERR check, register checker
+38  ``cpo_bist_fetch``  control  killed        det_basic                 fetch checker
+39  ``cpo_bist_occ``    control  killed        reset_values              waveform checker
+40  ``cpo_bist_occ``    control  killed        prpg_basic                waveform checker
+41  ``cpo_bist_occ``    control  killed        chain_only                register check of the test
+42  ``cpo_bist_occ``    control  killed        init_range                waveform checker
+43  ``cpo_bist_occ``    control  killed        prpg_div2                 waveform checker
+44  ``cpo_bist_occ``    control  killed        prpg_basic                waveform checker
+45  ``cpo_bist_seq``    control  proved equal  bist_miter                ``abc pdr``, 13 s
+46  ``cpo_bist_occ``    control  killed        length_odd                waveform checker
+47  ``cpo_bist_resp``   data     killed        chain_only                result check of the test
+48  ``cpo_bist_fetch``  data     proved equal  bist_miter                k-induction, 9 s
+49  ``cpo_bist_resp``   data     killed        broken_chain              response checker
+50  ``cpo_bist_regs``   data     proved equal  bist_miter                ``abc pdr``, 13 s
+51  ``cpo_bist_port``   data     killed        every_core                port checker (``a_undisturbed``)
+52  ``cpo_bist_regs``   data     killed        register_access           register check of the test
+53  ``cpo_bist_fetch``  data     killed        fetch_error_beats         fetch checker
+54  ``cpo_bist_fetch``  data     killed        det_basic                 fetch checker
+55  ``cpo_bist_fetch``  data     killed        det_basic                 fetch checker
+56  ``cpo_bist_fetch``  data     killed        det_basic                 fetch checker
+57  ``cpo_bist_regs``   data     killed        range_settings            PSLVERR check of the test
+58  ``cpo_bist_fetch``  data     killed        no_stall                  fetch checker
+59  ``cpo_bist_fetch``  data     killed        det_basic                 fetch checker
+60  ``cpo_bist_port``   data     killed        reset_values              test port checker
+61  ``cpo_bist_fetch``  data     proved equal  bist_miter                ``abc pdr``, 15 s
+==  ==================  =======  ============  ========================  ===============================
+
+The times are those of the proofs in that run, elaboration included, with three rows at a time
+on the shared machine.
 
 Row 37 drops ``busy_reg`` from the refusal of a START, so a START is refused only while the
-sequencer is not idle, or while it is both busy and pending. It differs from the design only in
-a cycle in which the register file is busy and the sequencer already idle. That cycle exists, as
-reading the RTL shows: the sequencer is idle in the cycle in which it signals the end of a test,
-and busy falls only at the end of that cycle. A START whose access phase falls in that last busy
-cycle is refused by the design and taken by the copy, so a test that writes START in every cycle
-around the fall of busy and expects PSLVERR while STATUS.BUSY reads 1 should catch it. No
-present test does.
+sequencer is not idle, or while it is both busy and pending. The copy differs from the design
+only in a cycle in which the register file is busy and the sequencer already idle. The sequencer
+is idle in the cycle in which it signals the end of a test, and busy falls only at the end of
+that cycle. ``start_end_cycle`` takes the end cycle from a reference run, then writes START with
+its access phase in the last cycle in which STATUS.BUSY reads 1, which must be refused with
+PSLVERR and change nothing, and in a later run in the next cycle, which must be taken. The copy
+takes the first START, so the test's PSLVERR check fails, and the register checker's
+``a_start_after_idle`` fires as well. ``start_busy``, which the row named before, writes START
+only while idle or well inside a test.
 
 Row 53 keeps the fetch unit's error flag from ever being set, so ``fetch_error`` is reported
 for every error beat of a stream and not once. The sequencer fixes the result at the first
-report, so the ports do not change. A check in the fetch unit's checker that ``fetch_error``
-pulses at most once between two stream starts, run with an error on every beat of a burst,
-should catch it.
+report, so the ports do not change. ``fetch_error``, which the row named before, has one error
+beat in each stream. ``fetch_error_beats`` answers eight beats in a row with SLVERR, and the
+copy then reports the second one as well. The fetch checker's ``a_error_once`` and
+``a_error_pulse_once`` (at most one report between two stream starts) both fire.
