@@ -126,43 +126,44 @@ Results
 -------
 
 Measured with ``make synth`` (``cpo_top``, medium effort, 256 lines, skew up to 16, 512 image
-words) on the RTL that carries the fault-path fixes of ``cpo_seq``, ``cpo_ckpt``, ``cpo_regs``,
-``cpo_align``, ``cpo_pair`` and ``cpo_top``. The run took 57 s with three threads and 50 s
-with two.
+words) on the RTL that carries the offline handshake (``cpo_seq``, ``cpo_rep``, ``cpo_regs``,
+``cpo_pair``, ``cpo_top``) and the boot-address copies of ``cpo_align``. The run took 34 s.
 
 ===========  =========  =======  ======  ======  ========  ==============
 Unit         Instances  Cells    Flops   Macros  Area um2  Worst slack ps
 ===========  =========  =======  ======  ======  ========  ==============
-cpo_align    2          11,255   3,070   0       1,645.1   854.9
-cpo_axi_mux  2          6,126    1,776   0       927.8     394.5
-cpo_ckpt     2          10,336   2,676   8       6,998.2   811.4
-cpo_cmp      2          1,532    144     0       218.4     713.8
-cpo_gate     2          173,528  37,862  40      35,052.7  13.5
-cpo_log      2          21,836   5,364   0       3,094.1   311.8
-cpo_regs     1          5,294    1,268   0       737.4     195.2
-cpo_rep      2          85,724   18,640  16      13,166.7  299.9
-cpo_seq      2          1,205    216     0       152.3     460.5
-cpo_sync     1          81       32      0       12.9      2,094.0
-cpo_top      1          11       0       0       1.4       563.6
-Total        19         316,928  71,048  64      62,007.0  13.5
+cpo_align    2          12,149   3,326   0       1,770.4   634.6
+cpo_axi_mux  2          6,139    1,776   0       928.7     399.7
+cpo_ckpt     2          10,323   2,676   8       7,004.8   523.4
+cpo_cmp      2          1,540    144     0       217.7     847.6
+cpo_gate     2          173,786  37,862  40      35,091.3  -104.1
+cpo_log      2          21,884   5,364   0       3,098.0   358.8
+cpo_regs     1          5,661    1,336   0       784.5     438.9
+cpo_rep      2          85,898   18,640  16      13,154.2  121.2
+cpo_seq      2          1,823    338     0       233.2     500.7
+cpo_sync     1          81       32      0       13.0      2,095.6
+cpo_top      1          13       0       0       1.9       816.5
+Total        19         319,297  71,494  64      62,297.7  -104.1
 ===========  =========  =======  ======  ======  ========  ==============
 
-The netlist meets the clock with a worst slack of 13.5 ps over 79,496 timed endpoints, with no
-failing endpoint. The six worst paths lie in the gate's forwarding unit. They run from the read
-pointer of its order queue (``u_fwd.u_order.rd_ptr_reg``) and from the gate's head pointer into
-the line pick (``u_fwd.pick_index_reg``), at 13.5 to 31.6 ps. The next ones run from the AW
-register slice of the gate (``u_aw_slice.m_data_reg``) into the line valid flags
-(``line_valid_reg``), at 83.1 ps and more.
+The netlist misses the clock by 104.1 ps, with 140 failing endpoints of 79,950 and a total
+negative slack of 11,210.1 ps. Every failing endpoint is a payload flop of the gate's AW register
+slice (``u_aw_slice.m_data_reg``) in either pair. The path runs from the slice's address bits
+through the intake's acceptance of the write into the slice's load enable, which drives about 70
+flops through a single gate with no buffer tree (about 600 ps in those two cells alone). The
+gate's RTL has not changed since the run that met the clock by 13.5 ps, in which these paths had
+83.1 ps to spare. A run at high effort (``make synth SYNTH_EFFORT=high``) missed by 87.5 ps on
+another path of unchanged RTL, from the queue head of the checker responder in ``cpo_rep`` into
+its B pick. The full-size result thus moves by about 100 ps with changes elsewhere in the
+design, and the miss is listed in the README's known issues.
 
-Note that the gate's RTL did not change between this run and the one before it, which gave the
-paths into the line pick 87.2 ps. Their slack fell by 73.7 ps although only other units
-changed, so treat the margin of the gate as thin. The figures do not depend on the thread
-count. A second run with two threads gave the same cells and slack.
+An earlier run of the same RTL missed by 0.1 ps at the register file's refused-request counter,
+whose enable ran from PSEL into the counter's carry chain. The register file now arms that count
+in the APB setup phase, and its slack is 438.9 ps.
 
-The layout estimate misses the clock by 21.0 ps. Its three failing paths end at unit outputs:
-the gate's empty flag (``gate_empty``), a core port's AW valid in the replicator and the top's
-AW protection bits. Every unit that has been laid out alone meets the clock at both corners
-after routing (*Layout*, section Results). The whole gate has no routed timing yet.
+The layout estimate misses the clock by 20.8 ps, on paths between units as before. Every unit
+that has been laid out alone met the clock at both corners after routing (*Layout*, section
+Results), but the units changed by the offline handshake have not been laid out again.
 
 Two changes closed the paths of an earlier run, which missed by 259.5 ps. The register file
 clears its read data by the address decode alone, so the range checks of written values no
