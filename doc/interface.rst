@@ -941,7 +941,9 @@ during the post-exit drain or a gate timeout. The pair enters ``CPO_PH_FAULT``
 and holds both cores with ``drain_req`` high as usual, but the offline core
 counts as drained. The fault does not wait for it or flush it, and its
 handshake goes on. The flush completes, ``offline_ack[c]`` rises and the
-release follows the table. If the pair is in ``CPO_PH_FAULT`` in cycle r + 1,
+release follows the table. The gate is in discard state in fault mode, so the
+write-backs of that flush are dropped, as is every write of the faulted pair
+until the fault-clear release (see `Discard state`_). If the pair is in ``CPO_PH_FAULT`` in cycle r + 1,
 ``core_drain_req[c]`` stays high and only ``core_flush_req[c]`` falls. A drain or
 flush timeout in fault mode ends the request with ``offline_deny[c]``, and
 ``core_drain_req[c]`` again stays high. Once the window has closed, a
