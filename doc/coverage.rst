@@ -152,7 +152,8 @@ Results
 
 The figures below were measured with ``make coverage`` in a fresh clone on 8 cores, on the
 Verilator runs of ``make test`` that it reuses, one seed per test except where the test list
-names more. Every one of the 130 top-level and gate runs passed and gave data.
+names more, on the RTL with the offline handshake. Every one of the 138 top-level and gate runs
+passed and gave data.
 Each unit includes the modules that only it instantiates (``cpo_rep`` holds the delay lines,
 the checker's responder and the retire signatures), and the shared row holds the AXI
 multiplexer, register slice, FIFO, RAM wrappers, synchronizer and priority picker.
@@ -165,10 +166,10 @@ multiplexer, register slice, FIFO, RAM wrappers, synchronizer and priority picke
      - Lines hit
      - Branches hit
    * - ``cpo_seq``
-     - 171 of 171 (100%)
-     - 100 of 101 (99%)
+     - 196 of 196 (100%)
+     - 129 of 130 (99.2%)
    * - ``cpo_align``
-     - 59 of 59 (100%)
+     - 63 of 63 (100%)
      - 52 of 55 (94.5%)
    * - ``cpo_rep``
      - 129 of 129 (100%)
@@ -186,17 +187,21 @@ multiplexer, register slice, FIFO, RAM wrappers, synchronizer and priority picke
      - 61 of 64 (95.3%)
      - 78 of 81 (96.3%)
    * - ``cpo_regs``
-     - 164 of 164 (100%)
-     - 102 of 103 (99%)
+     - 168 of 168 (100%)
+     - 105 of 106 (99.1%)
    * - Shared
      - 32 of 32 (100%)
      - 67 of 67 (100%)
    * - Total
-     - 951 of 958 (99.3%)
-     - 958 of 969 (98.9%)
+     - 984 of 991 (99.3%)
+     - 990 of 1,001 (98.9%)
 
-Seven lines were excluded. All fourteen cover points of the test plan were hit, and 64 of the
-65 cover points of the bound checkers, the one missed being ``c_commit_cancel`` (see above).
+Seven lines were excluded. All 21 cover points of the test plan were hit, and 78 of the 80
+cover points of the bound checkers. The two missed are ``c_commit_cancel`` (see above) and
+``c_take_while_busy``, a fault clear that takes the boot addresses while the state-transfer
+unit still finishes an earlier transfer, which no test reaches yet. Both are listed in
+``dv/coverage/known_misses``. The logic BIST controller's Verilator runs collect their data in
+a folder of their own, which this target does not judge yet.
 The misses left, as the report lists them, are the branch of the log after a diverged replay
 (``cpo_log.v`` 531 to 533) and two other log branches (568 and 621), the clamp of more than
 seven pending protection errors and a watermark that converts to zero lines (``cpo_gate.v``
