@@ -925,6 +925,7 @@ endtask
 `include "tb_tests_faultpath.svh"
 `include "tb_tests_faultread.svh"
 `include "tb_tests_offline.svh"
+`include "tb_tests_bootbusy.svh"
 
 task automatic run_base_test(output reg found);
   integer argument;

@@ -421,7 +421,7 @@ module tb_top;
   reg check_device_pops;
 
   // Test groups
-  localparam TEST_GROUPS = 11;
+  localparam TEST_GROUPS = 12;
   reg tests_start;
   integer groups_done;
   integer tests_found;
@@ -506,6 +506,7 @@ module tb_top;
   `TB_TEST_GROUP(faultpath)
   `TB_TEST_GROUP(faultread)
   `TB_TEST_GROUP(offline)
+  `TB_TEST_GROUP(bootbusy)
 
   // Hand a composite helper to the helper service and wait for it to finish
   task automatic helper_call(input [4:0] op, input integer arg0, input integer arg1,
