@@ -224,6 +224,44 @@ Slack is in picoseconds. These 15 runs pass, so every unit of the pair and the t
 layout at full size, and so do the whole gate and its own units. No RTL change was needed. The
 worst setup slack is that of the whole gate (310.5 ps at ``WC``).
 
+Runs on the RTL with the offline handshake
+-----------------------------------------
+
+The offline handshake changed ``cpo_seq``, ``cpo_rep``, ``cpo_regs`` and ``cpo_align`` (and
+the wiring of ``cpo_pair`` and ``cpo_top``, which are not laid out whole). These four units and
+the logic BIST controller (``cpo_bist_top``, laid out whole from ``rtl/cpo_bist_top.f`` with
+the same port delays as every other run) were laid out again with ``make pnr-RUN
+PNR_CORES=4``, one run at a time, on five cores of a machine that ran a CI run on the other
+two. The other units' RTL did not change, so their figures above stand.
+
+===================  ===========  ======  ======  ========  ======  ===  ======
+Run                  Synthesized  Cells   Macros  Area um2  Nets    DRC  Wall s
+===================  ===========  ======  ======  ========  ======  ===  ======
+``cpo_seq``          840          998     0       120.4     1,079   0    80
+``cpo_regs``         5,756        6,569   0       871.0     6,770   0    94
+``cpo_align``        6,104        7,031   0       967.2     7,463   0    93
+``cpo_rep``          42,255       48,694  8       7,204.4   51,951  0    177
+``cpo_bist_top``     22,450       24,250  0       3,479.0   24,798  0    180
+===================  ===========  ======  ======  ========  ======  ===  ======
+
+===================  ======  ===========  ===========  ==========  ==========
+Run                  Corner  Setup worst  Setup total  Hold worst  Hold total
+===================  ======  ===========  ===========  ==========  ==========
+``cpo_seq``          WC      1,104.7      0.0          45.6        0.0
+\                    BC      1,230.4      0.0          26.0        0.0
+``cpo_regs``         WC      690.6        0.0          42.1        0.0
+\                    BC      1,133.3      0.0          23.5        0.0
+``cpo_align``        WC      1,221.3      0.0          47.2        0.0
+\                    BC      1,278.9      0.0          27.3        0.0
+``cpo_rep``          WC      893.4        0.0          26.3        0.0
+\                    BC      1,119.2      0.0          21.9        0.0
+``cpo_bist_top``     WC      739.9        0.0          37.3        0.0
+\                    BC      1,357.2      0.0          25.0        0.0
+===================  ======  ===========  ===========  ==========  ==========
+
+Every net of these runs is routed, with no DRC violation and no negative setup or hold slack
+at either corner. The routed netlists of these runs have not been proved equal to their RTL.
+
 Whole gate
 ----------
 

@@ -161,7 +161,7 @@ service process, so Verilator compiles it as several small functions. A new test
 | Offline handshake: drain and flush timeouts | a deny, no fault, the core keeps running | a deny exactly 2^k + 1 cycles after each wait began, no fault | `make test` (`offline_deny_timeout`) |
 | Partner's reads while a core goes offline with a slow device read outstanding | never stalled by the offline core | 197 R beats taken while the device read waited, longest gap 110 cycles, 19 cycles during the isolation | `make test` (`offline_dirty_device`) |
 | Clock, ASAP7 slow corner, synthesized netlist | 450 MHz (2.222 ns) | missed by 104.1 ps at 140 endpoints of 79,950, all in the gate's AW register slice, whose RTL is unchanged since it met by 13.5 ps (319,297 cells, 64 macros; see the known issues) | `make synth` |
-| Layout, ASAP7, 450 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | on the release 1.0 RTL, before the offline handshake: 15 of 15 runs pass at full size (every unit of the pair and the top, the whole gate and its five units): every net routed, 0 DRC, worst setup slack 310.5 ps (`cpo_gate`, WC), worst hold slack 19.7 ps (`cpo_gate`, BC) | `make pnr` |
+| Layout, ASAP7, 450 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | on the release 1.0 RTL: 15 of 15 runs pass at full size (every unit of the pair and the top, the whole gate and its five units), worst setup slack 310.5 ps (`cpo_gate`, WC), worst hold slack 19.7 ps (`cpo_gate`, BC). The four units changed by the offline handshake, laid out again: 4 of 4 pass, worst setup slack 690.6 ps (`cpo_regs`, WC), worst hold slack 21.9 ps (`cpo_rep`, BC). Every net routed, 0 DRC | `make pnr` (`pnr-cpo_seq`, `pnr-cpo_regs`, `pnr-cpo_align`, `pnr-cpo_rep`) |
 | Synthesized full-size netlist equal to the RTL | proved | proved whole on the release 1.0 RTL; not run since | `make equiv-synth` |
 | Routed netlists equal to the RTL | every routed netlist proved | 15 of 15 proved on the release 1.0 RTL; not run since | `make equiv-pnr` |
 | Top-level test on the synthesized netlist | passes | `rollback_recover` passed on seeds 1, 2 and 3 on the release 1.0 RTL; not run since, because the synthesized netlist misses the clock | `make gls-top` |
@@ -181,6 +181,7 @@ service process, so Verilator compiles it as several small functions. A new test
 | Exit reset of the core under test | 32 cycles with its clock running | 32 cycles in every test that entered test mode | `make test` (every BIST test) |
 | Clock, ASAP7 slow corner, synthesized netlist | 450 MHz (2.222 ns) | met, worst slack 398.6 ps, no failing endpoint of 6,492 | `make synth-bist` |
 | Size | near or under 40,000 cells, to be laid out whole | 22,924 cells, 6,140 flops | `make synth-bist` |
+| Layout, laid out whole, ASAP7, 450 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | 24,250 cells, every net routed, 0 DRC, worst setup slack 739.9 ps (WC), worst hold slack 25.0 ps (BC) | `make pnr` (`pnr-cpo_bist_top`) |
 | Self-checking tests | every test passes | 52 of 52 in the team simulator and in Verilator, 12 of 12 in Icarus | `make test` (`test-bist-*`) |
 | Cluster tests of both blocks | every test passes | 5 of 5 in the team simulator and in Verilator, 1 of 1 in Icarus | `make test` (`test-cluster-*`) |
 | Proofs | every task passes | 5 of 5: the handshake, the exit reset and the clamps of cores not under test unbounded (PDR), the busy-time bound unbounded by 3-induction at small settings, and the release cover | `make formal` (`formal-bist`) |
@@ -201,9 +202,8 @@ data or hangs a pair whose cores keep the core contract.
   restructured in the RTL, the netlist sign-off (equivalence and gate-level runs) has not been
   run again, and the synthesis tool's layout estimate of the whole top misses by 20.8 ps on
   paths between units (`doc/synthesis.rst`).
-- The units changed by the offline handshake (`cpo_seq`, `cpo_rep`, `cpo_regs`, `cpo_align`,
-  `cpo_pair`, `cpo_top`) have not been laid out again, so the layout figures above are those of
-  the release 1.0 RTL.
+- The units changed by the offline handshake were laid out again and pass, but their routed
+  netlists have not been proved equal to the RTL (`doc/layout.rst`).
 - The pair and the top are not laid out whole, so the wires between units are not timed after
   layout. No routed netlist has been simulated at gate level; the gate-level tests run on the
   synthesized netlist (`doc/layout.rst`, `doc/signoff.rst`).
@@ -244,8 +244,8 @@ data or hangs a pair whose cores keep the core contract.
   cores the proof task `commit_words` took 502 s of its 600 s limit.
 - Random tests, `mismatch_lanes` and `fault_discard_reads` run on two or three fixed seeds, and
   every other test on seed 1. Icarus runs only the smoke list in `dv/tests/smoke.txt`.
-- The logic BIST controller has not been laid out, its netlists have not been proved equal to
-  the RTL, and no gate-level run has been made of it. Its line and branch coverage is
+- The logic BIST controller's netlists have not been proved equal to the RTL, and no gate-level
+  run has been made of it. Its line and branch coverage is
   collected by the Verilator runs but not yet judged by `make coverage`, and its port checker's
   cover point of the one-cycle COMPARE step (seen only through a STATUS read) is never hit.
 - The busy-time bound of the logic BIST controller is proved only at small settings (LENGTH 16,
@@ -261,3 +261,10 @@ data or hangs a pair whose cores keep the core contract.
 - The port checker of the offline handshake can't tell the even core's writes from the gate's
   drained lines at the fabric port, so it checks isolation there for reads and the odd core's
   writes only. The isolation of every core is checked at the core ports.
+- The reference model of the Chirripo-DCLS testbench commits a compared epoch only when the
+  primary is released, so a fault between an exit's commit and its release makes it treat the
+  committed epoch as discarded. `boot_take_busy` runs its exit with no stores to avoid that.
+  The same test reaches the case of a fault clear that starts while the state-transfer unit
+  still finishes an exit's transfer and checks the addresses each transfer writes, but on that
+  path the exit's write leaves before the clear starts, so the per-transfer copy of the boot
+  addresses is not itself shown at the ports.
