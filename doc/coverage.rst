@@ -152,7 +152,7 @@ Results
 
 The figures below were measured with ``make coverage`` in a fresh clone on 8 cores, on the
 Verilator runs of ``make test`` that it reuses, one seed per test except where the test list
-names more, on the RTL with the offline handshake. Every one of the 138 top-level and gate runs
+names more, on the RTL with the offline handshake. Every one of the 139 top-level and gate runs
 passed and gave data.
 Each unit includes the modules that only it instantiates (``cpo_rep`` holds the delay lines,
 the checker's responder and the retire signatures), and the shared row holds the AXI
@@ -170,7 +170,7 @@ multiplexer, register slice, FIFO, RAM wrappers, synchronizer and priority picke
      - 129 of 130 (99.2%)
    * - ``cpo_align``
      - 63 of 63 (100%)
-     - 52 of 55 (94.5%)
+     - 53 of 55 (96.4%)
    * - ``cpo_rep``
      - 129 of 129 (100%)
      - 169 of 169 (100%)
@@ -194,19 +194,16 @@ multiplexer, register slice, FIFO, RAM wrappers, synchronizer and priority picke
      - 67 of 67 (100%)
    * - Total
      - 984 of 991 (99.3%)
-     - 990 of 1,001 (98.9%)
+     - 991 of 1,001 (99.0%)
 
-Seven lines were excluded. All 21 cover points of the test plan were hit, and 78 of the 80
-cover points of the bound checkers. The two missed are ``c_commit_cancel`` (see above) and
-``c_take_while_busy``, a fault clear that takes the boot addresses while the state-transfer
-unit still finishes an earlier transfer, which no test reaches yet. Both are listed in
-``dv/coverage/known_misses``. The logic BIST controller's Verilator runs collect their data in
+Seven lines were excluded. All 21 cover points of the test plan were hit, and 79 of the 80
+cover points of the bound checkers, the one missed being ``c_commit_cancel`` (see above). The logic BIST controller's Verilator runs collect their data in
 a folder of their own, which this target does not judge yet.
 The misses left, as the report lists them, are the branch of the log after a diverged replay
 (``cpo_log.v`` 531 to 533) and two other log branches (568 and 621), the clamp of more than
 seven pending protection errors and a watermark that converts to zero lines (``cpo_gate.v``
 956 and 885), a wrapping burst in the gate's forwarding (``cpo_gate_fwd.v`` 365), three
-waits for a free state port (``cpo_align.v``), one branch of the protocol-error counter
+waits for a free state port (``cpo_align.v`` 323 and 334), one branch of the protocol-error counter
 (``cpo_regs.v`` 545) and one branch of the sequencer (``cpo_seq.v``).
 
 The report step took under a minute, because the runs of ``make test`` were reused. Building

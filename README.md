@@ -166,11 +166,11 @@ service process, so Verilator compiles it as several small functions. A new test
 | Routed netlists equal to the RTL | every routed netlist proved | 15 of 15 proved on the release 1.0 RTL; not run since | `make equiv-pnr` |
 | Top-level test on the synthesized netlist | passes | `rollback_recover` passed on seeds 1, 2 and 3 on the release 1.0 RTL; not run since, because the synthesized netlist misses the clock | `make gls-top` |
 | Synthesized netlist leaving reset from X | every control output known | none unknown on the release 1.0 RTL; not run since, for the same reason | `make gls-reset` |
-| Line and branch coverage of the Chirripo-DCLS RTL | 90% each | 99.3% of lines, 98.9% of branches, 21 of 21 test plan cover points, 78 of 80 checker cover points (the two missed ones listed with their reasons) | `make coverage` |
+| Line and branch coverage of the Chirripo-DCLS RTL | 90% each | 99.3% of lines, 99.0% of branches, 21 of 21 test plan cover points, 79 of 80 checker cover points (the missed one listed with its reason) | `make coverage` |
 | Planted faults | 30 per block, each killed, proved equal or one of two waivers | 60 of 60: Chirripo-DCLS 23 killed, 5 proved equal, 2 waived; logic BIST controller 23 killed, 7 proved equal, none waived | `make mutants` |
 | Formal proofs in CI | every task passes at its stated depth | 15 of 15 tasks pass: Chirripo-DCLS 10 (the commit proof and the sequencer's three proofs, its offline proof included, unbounded, the gate's line, write, read and reset checks and the commit's word checks bounded at the depths in `doc/formal.rst`) and the logic BIST controller's 5 | `make formal` |
 | CI, fresh clone, empty HOME, 8 cores | about 30 minutes | 61 minutes, with the 2-core run below sharing two of the cores (every step passed but coverage, whose exclusions no longer fitted the RTL after the offline handshake; fixed since, and coverage passed when run again on that build) | `.ci/run` |
-| CI, the same, restricted to 2 cores | under 120 minutes, CI's limit | 79 minutes, with the 8-core run on the same machine for its first 40 minutes (the same step failed, for the same reason, fixed since) | `taskset -c 0,1 .ci/run` |
+| CI, the same, restricted to 2 cores | under 120 minutes, CI's limit | 95 minutes, with the 8-core run on the same machine for its first 43 minutes (the same step failed, for the same reason, fixed since) | `taskset -c 6,7 .ci/run` |
 
 ### Logic BIST controller
 
