@@ -202,9 +202,9 @@ a folder of their own, which this target does not judge yet.
 The misses left, as the report lists them, are the branch of the log after a diverged replay
 (``cpo_log.v`` 531 to 533) and two other log branches (568 and 621), the clamp of more than
 seven pending protection errors and a watermark that converts to zero lines (``cpo_gate.v``
-956 and 885), a wrapping burst in the gate's forwarding (``cpo_gate_fwd.v`` 365), three
-waits for a free state port (``cpo_align.v`` 323 and 334), one branch of the protocol-error counter
-(``cpo_regs.v`` 545) and one branch of the sequencer (``cpo_seq.v``).
+956 and 885), a wrapping burst in the gate's forwarding (``cpo_gate_fwd.v`` 365), two
+waits for a free state port (``cpo_align.v`` 323 and 334), one branch of the protocol-error
+counter (``cpo_regs.v`` 545) and one branch of the sequencer (``cpo_seq.v``).
 
 The report step took under a minute, because the runs of ``make test`` were reused. Building
 and running the coverage builds alone took 10 minutes on 8 cores.
