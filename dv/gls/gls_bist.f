@@ -1,0 +1,3 @@
++incdir+rtl
++incdir+dv/bist
+-f dv/bist/tb_bist.f

@@ -1,0 +1,2 @@
++incdir+rtl
+dv/gls/gls_bist_reset.sv
