@@ -67,7 +67,7 @@ define eq_prove
 	esac
 endef
 
-.PHONY: equiv-synth equiv-routed equiv-pnr
+.PHONY: equiv-synth equiv-routed equiv-pnr equiv-bist-synth
 
 # Synthesize the full-size top with the stages that guide the proof
 $(SIGNOFF_SYNTH_DIR)/$(SYNTH_TOP)/$(SYNTH_TOP).v: $(shell grep -v '^[-+]' $(RTL_F) 2>/dev/null) \
@@ -95,3 +95,17 @@ equiv-pnr:
 # Stages that the layout run's synthesis wrote, if any, guide the proof
 equiv-pnr-%:
 	$(call eq_prove,pnr-$*,$(or $(PNR_TOP_$*),$*),$(PNR_PARAMS_$*),$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(wildcard $(PNR_DIR)/$*/synth/stages))
+
+# The logic BIST controller has its own file list and no macros, in synthesis and in layout
+BIST_SIGNOFF_NETLIST = $(SIGNOFF_SYNTH_DIR)/cpo_bist_top/cpo_bist_top.v
+
+$(BIST_SIGNOFF_NETLIST): $(shell grep -v '^[-+]' $(BIST_RTL_F) 2>/dev/null) \
+        $(wildcard rtl/cpo_bist*.vh) $(BIST_SYNTH_SDC)
+	$(MAKE) --no-print-directory synth-bist SYNTH_DIR=$(SIGNOFF_SYNTH_DIR) \
+	    SYNTH_STAGES=$(SIGNOFF_SYNTH_DIR)/cpo_bist_top/stages
+
+equiv-bist-synth equiv-pnr-cpo_bist_top: RTL_F = $(BIST_RTL_F)
+equiv-bist-synth equiv-pnr-cpo_bist_top: EQ_LIBS = $(SYNTH_CELL_LIBS)
+
+equiv-bist-synth: $(BIST_SIGNOFF_NETLIST)
+	$(call eq_prove,synth-cpo_bist_top,cpo_bist_top,,$<,$(SIGNOFF_SYNTH_DIR)/cpo_bist_top/stages)
