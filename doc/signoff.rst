@@ -199,3 +199,115 @@ to show that they can fail. A copy of the synthesized ``cpo_top`` whose ``fault_
 drives an open net failed the reset check, which named
 ``fault_o`` bits 0 and 1 in the first reset cycle. A copy of the routed ``cpo_seq``
 with one AND2 cell replaced by an OR2 was found not equivalent by ``make equiv-routed`` in 2 s.
+
+Logic BIST controller
+---------------------
+
+The logic BIST controller (``cpo_bist_top``) is signed off the same way, from its own file list
+``rtl/cpo_bist_top.f``. Its full synthesized netlist and its routed netlist, laid out whole by
+``make pnr-cpo_bist_top``, are proved equivalent to the RTL. The synthesized netlist also runs
+one logic BIST test and the reset check of ``dv/gls/gls_bist_reset.sv``. The controller has no
+macros, so neither the proofs nor the simulations take the macro models.
+
+=================================  =========================================================
+Target                             What it does
+=================================  =========================================================
+``make equiv-bist-synth``          Proves the synthesized ``cpo_bist_top`` equal to the RTL
+``make equiv-pnr-cpo_bist_top``    Proves the routed ``cpo_bist_top`` equal to the RTL
+``make gls-bist``                  Runs one logic BIST test on the synthesized
+                                   ``cpo_bist_top``
+``make gls-bist-reset``            Resets the synthesized ``cpo_bist_top`` from X and checks
+                                   its outputs
+=================================  =========================================================
+
+The synthesized netlist is built in ``build/equiv/synth/cpo_bist_top``, with the stages that
+guide the proof. It is the netlist of ``make synth-bist``. ``make pnr-cpo_bist_top`` keeps the
+stages of its own synthesis in ``build/pnr/cpo_bist_top/synth/stages``, and
+``make equiv-pnr-cpo_bist_top`` takes them as hints, without which the proof gets no answer.
+You must lay the controller out again
+after a change of the RTL, because a routed netlist of older RTL fails the proof.
+``GLS_BIST_TEST`` and ``GLS_SEED`` pick another test and seed for ``make gls-bist``, and
+``GLS_BIST_NETLIST`` another netlist for both simulation targets. Every target fails where its
+netlist, the cell models or the checker's answer is missing.
+
+The proofs use the settings of the main block. The reference holds X from one constant, which
+is left free.
+
+The gate-level test runs the testbench of ``dv/bist`` unchanged from ``dv/gls/gls_bist.f``,
+without the bound checkers. It names no signal inside the controller. The test is
+``pulses2``. It takes core 0 offline, runs a PRPG test and then a deterministic test, each with
+two capture pulses, and returns the core after each. The expected signatures come from the
+testbench's reference model. The testbench also checks the pulses that the core took, the
+32-cycle exit reset and the release of ``offline_req``.
+
+The reset check runs the phases of the main block's check (4 cycles of reset with every other
+input X, 4 with the handshake inputs low and 16 after reset). It checks these outputs once the
+rising edge has settled, in every cycle:
+
+====================================================  ======  ==========================
+Output                                                Bits    Value in and after reset
+====================================================  ======  ==========================
+``offline_req``                                       4       0
+``core_test_mode``, ``core_scan_en``, ``core_reset``  4 each  0
+``core_clk_en``                                       4       all 1
+``core_scan_in``                                      256     0
+``m_axi_arvalid``                                     1       0
+``m_axi_rready``, ``s_apb_pready``                    1 each  0 in reset, 1 from cycle 1
+``irq_o``                                             1       0
+``fault_o``                                           2       2'b01
+``s_apb_pslverr``                                     1       known, from the idle phase
+====================================================  ======  ==========================
+
+These are 12 outputs of 283 bits. The values in reset are those of the Logic BIST controller
+interface specification, section Reset. After reset no test is started, so the values that its
+section Core test port gives outside a test hold there too.
+
+BIST results
+~~~~~~~~~~~~
+
+These runs were made on the present RTL, with three cores each on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Run
+     - Result
+     - Figures
+   * - ``make synth-bist``
+     - Met
+     - 22,924 cells and 6,140 flops, worst slack 398.6 ps, in 4 s
+   * - ``make equiv-bist-synth``
+     - Proved
+     - 382 output bits and 12,280 register inputs compared, in 8 s. A second run, beside
+       another proof, took 36 s
+   * - ``make pnr-cpo_bist_top``
+     - Passed
+     - 24,250 cells, every net routed, 0 DRC, worst setup slack 739.9 ps (WC), worst hold
+       slack 25.0 ps (BC), 107 s in the router. A second run with the stages kept wrote
+       the same routed netlist
+   * - ``make equiv-pnr-cpo_bist_top``
+     - Proved
+     - 382 output bits and 12,270 register inputs compared, in 48 s with the stages of the
+       layout run's synthesis as hints. The same routed netlist without hints got no answer
+       after 1,179 s, which failed the target
+   * - ``make gls-bist``
+     - Passed
+     - ``pulses2`` with seed 1, in 2 s. The two pattern phases took 96 and 100 cycles, as
+       the formula gives
+   * - ``make gls-bist GLS_BIST_TEST=...``
+     - Passed
+     - Every one of the 52 tests of ``dv/bist/tests.txt``, each with seed 1
+   * - ``make gls-bist-reset``
+     - Passed
+     - 24 cycles, with none of the 283 bits X and every value as specified, in under 1 s
+
+Both checks were also run on copies of the synthesized netlist with a planted fault. A copy in
+which the flop of ``fault_o[1]`` drives an open net failed the reset check, which named
+``fault_o`` bits 0 and 1 in the first reset cycle. A copy in which bit 5 of the MISR loads bit
+6 failed ``pulses2`` on RESULT, FAULT_STATUS and the signature, in both of its tests.
+
+Note that synthesis joins the two flops of ``fault_o``. The netlist has one flop for
+``fault_o[1]`` and an inverter for ``fault_o[0]``, where the Logic BIST controller interface
+specification (section Ports) asks for two separate flops. The proofs allow joined flops, so
+they do not see this. The routed netlist has the same single flop.
