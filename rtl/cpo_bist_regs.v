@@ -178,8 +178,13 @@ module cpo_bist_regs (
     reg cmd_abort_reg;
     reg [RES_W-1:0] result_reg;
     reg irq_reg;
-    reg fault_ok_reg;
-    reg fault_raised_reg;
+
+    // Keep each fault rail in a flop of its own
+    // Synthesis would otherwise join the two complementary registers into one flop and an
+    // inverter, so that one upset would move both rails together.
+    (* keep *) reg fault_ok_reg;
+    (* keep *) reg fault_raised_reg;
+
     reg [DATA_W-1:0] test_count_reg;
     reg fail_stale_reg;
     reg patterns_stale_reg;

@@ -120,8 +120,12 @@ module cpo_regs (
     reg [DATA_W-1:0] rdata_reg;
     reg [DATA_W-1:0] cycle_reg;
     reg [DATA_W-1:0] cycle_ahead_reg;
-    reg fault_ok_reg;
-    reg fault_fatal_reg;
+
+    // Keep each fault rail in a flop of its own
+    // Synthesis would otherwise join the two complementary registers into one flop and an
+    // inverter, so that one upset would move both rails together.
+    (* keep *) reg fault_ok_reg;
+    (* keep *) reg fault_fatal_reg;
 
     wire [DATA_W-1:0] pwdata;
     wire [OFFSET_W-1:0] offset;
