@@ -5,7 +5,3 @@ SIM_TOOL ?= poppy
 # Compile and run one BIST test
 BIST_SIM_RUN = $(SIM_TOOL) sim --cache $(BUILD)/bist-sim-cache -Irtl -Idv/bist -f $(BIST_RTL_F) \
     $(BIST_SVA_ARGS) -f $(BIST_TB_F) --top tb_bist --seed {seed}
-
-# Keep the stages of the layout run's synthesis, which guide the proof of its routed netlist.
-# They leave the netlist as it is.
-pnr-cpo_bist_top: SYNTH_ARGS += -stages $(PNR_DIR)/cpo_bist_top/synth/stages

@@ -22,8 +22,8 @@ pnr: | $(BUILD)
 pnr-report:
 	python3 syn/pnr_report.py --folder $(PNR_DIR) $(PNR_RUNS)
 
-# Synthesize one run with its parameters, then hand the netlist and the constraints to the flow
-# in place of the flow's own synthesis.
+# Synthesize one run with its parameters, keeping the stages that guide the proof of its routed
+# netlist, then hand the netlist and the constraints to the flow in place of its own synthesis.
 pnr-%: | $(BUILD)
 	@test -x "$$(command -v $(PNR_TOOL))" || { echo "pnr: $(PNR_TOOL) is missing"; exit 1; }
 	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME does not name OpenROAD-flow-scripts"; exit 1; }
@@ -32,7 +32,7 @@ pnr-%: | $(BUILD)
 	@set -o pipefail; start=$$SECONDS; \
 	CPO_PRE_LAYOUT=1 TMPDIR=/tmp $(SYNTH_TOOL) tools/synth.tcl -top $(or $(PNR_TOP_$*),$*) \
 	    -out $(PNR_DIR)/$*/synth $(SYNTH_ARGS) \
-	    $(foreach parameter,$(PNR_PARAMS_$*),-param $(parameter)) \
+	    $(foreach parameter,$(PNR_PARAMS_$*),-param $(parameter)) -stages $(PNR_DIR)/$*/synth/stages \
 	    > $(PNR_DIR)/$*/synth/synth.log 2>&1 || { tail -20 $(PNR_DIR)/$*/synth/synth.log; exit 1; }; \
 	echo "pnr: $* synthesized in $$((SECONDS - start)) s"
 	@if grep -n 'FLOW-042\|\[SDC-[0-9]*\]' $(PNR_DIR)/$*/synth/synth.log; then \
