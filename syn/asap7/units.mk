@@ -3,7 +3,7 @@
 # Order the runs small to large
 PNR_RUNS ?= cpo_sync cpo_seq cpo_cmp cpo_axi_mux cpo_ckpt cpo_regs cpo_align cpo_log \
     cpo_gate_dev cpo_gate_intake cpo_gate_read cpo_gate_drain cpo_gate_fwd cpo_rep cpo_gate \
-    cpo_bist_top cpo_pair
+    cpo_bist_top cpo_pair cpo_top
 
 # Name the module and parameters of each run that is not a unit at full size.
 # The gate is past 40,000 cells at any line count, because its line buffers do not scale with
@@ -31,6 +31,10 @@ PNR_MACRO_ROWS_HALO_cpo_gate = 6 2
 # Place the pair's 32 macros in seven columns by unit, with the gate's pin rules
 PNR_MACRO_PLACEMENT_TCL_cpo_pair = $(CPO_ROOT)/syn/asap7/column_macros.tcl
 PNR_MACRO_ROWS_HALO_cpo_pair = 6 2
+
+# Place the top's 64 macros in two bands of the pair's columns, one band per pair
+PNR_MACRO_PLACEMENT_TCL_cpo_top = $(CPO_ROOT)/syn/asap7/column_macros.tcl
+PNR_MACRO_ROWS_HALO_cpo_top = 6 2
 
 # Lay out the logic BIST controller whole, from its own file list and constraints
 pnr-cpo_bist_top: RTL_F = rtl/cpo_bist_top.f
