@@ -23,13 +23,20 @@ if {[llength [get_clocks -quiet clk]] == 0} {
 # Tell timing before placement from timing after it
 set pre_layout [expr {[info exists ::env(CPO_PRE_LAYOUT)] && $::env(CPO_PRE_LAYOUT) eq "1"}]
 
+# Once layout has built the clock tree, it names one register clock pin in cpo_io_reference,
+# and the port delays count from the clock's arrival there, as in the main block's constraints.
+set reference {}
+if {[info exists ::cpo_io_reference]} {
+    set reference [list -reference_pin $::cpo_io_reference]
+}
+
 # Delay every port but the clock
 set clock_index [lsearch [all_inputs] [get_ports clk]]
 set data_inputs [lreplace [all_inputs] $clock_index $clock_index]
-set_input_delay -max $input_delay_max -clock clk $data_inputs
-set_input_delay -min $input_delay_min -clock clk $data_inputs
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+set_input_delay -max $input_delay_max -clock clk {*}$reference $data_inputs
+set_input_delay -min $input_delay_min -clock clk {*}$reference $data_inputs
+set_output_delay -max $output_delay_max -clock clk {*}$reference [all_outputs]
+set_output_delay -min $output_delay_min -clock clk {*}$reference [all_outputs]
 
 # Before placement rst_n is one unbuffered net that fans out to every flop of the block, so
 # its delay means nothing until layout buffers it. Pre-layout timing leaves it out, and layout

@@ -1,6 +1,6 @@
 # Port timing from the clock tree on
 
-set constraints [file normalize [file join [file dirname [info script]] .. cpo_top.sdc]]
+set constraints $::env(SDC_FILE)
 
 # Take back the reset exception, since placement has buffered rst_n
 set reset_ports [get_ports -quiet rst_n]

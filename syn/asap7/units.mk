@@ -37,5 +37,6 @@ PNR_MACRO_PLACEMENT_TCL_cpo_top = $(CPO_ROOT)/syn/asap7/column_macros.tcl
 PNR_MACRO_ROWS_HALO_cpo_top = 6 2
 
 # Lay out the logic BIST controller whole, from its own file list and constraints
+PNR_SDC_cpo_bist_top = syn/asap7/cpo_bist_top.sdc
 pnr-cpo_bist_top: RTL_F = rtl/cpo_bist_top.f
-pnr-cpo_bist_top: SYNTH_SDC = syn/asap7/cpo_bist_top.sdc
+pnr-cpo_bist_top: SYNTH_SDC = $(PNR_SDC_cpo_bist_top)
