@@ -38,7 +38,7 @@ pnr-%: | $(BUILD)
 	@if grep -n 'FLOW-042\|\[SDC-[0-9]*\]' $(PNR_DIR)/$*/synth/synth.log; then \
 	    echo "pnr: $* was synthesized against a relaxed clock or a constraint was dropped"; exit 1; fi
 	@cp $(PNR_DIR)/$*/synth/$(or $(PNR_TOP_$*),$*).v $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.v
-	@cp syn/cpo_top.sdc $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.sdc
+	@cp $(SYNTH_SDC) $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.sdc
 	@echo "pnr: $* in the router with $(PNR_CORES) cores, log in $(PNR_DIR)/$*/flow.log"
 	@set -o pipefail; start=$$SECONDS; results=$(abspath $(PNR_DIR)/$*/results/asap7/$*/base); \
 	env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS make -f $(FLOW_HOME)/Makefile \
