@@ -14,7 +14,9 @@ export PLATFORM = asap7
 export VERILOG_FILES = $(addprefix $(CPO_ROOT)/,$(filter-out +%,$(shell cat $(CPO_ROOT)/rtl/cpo_top.f)))
 export VERILOG_INCLUDE_DIRS = $(CPO_ROOT)/rtl
 export VERILOG_DEFINES = -D CPO_ASAP7
-export SDC_FILE = $(CPO_ROOT)/$(or $(PNR_SDC_$(DESIGN_NICKNAME)),syn/cpo_top.sdc)
+# The flow keeps SDC_FILE from its later steps, so the clock tree step reads CPO_SDC_FILE
+export CPO_SDC_FILE = $(CPO_ROOT)/$(or $(PNR_SDC_$(DESIGN_NICKNAME)),syn/cpo_top.sdc)
+export SDC_FILE = $(CPO_SDC_FILE)
 
 # Add the memory macros behind the RAM wrappers
 export ADDITIONAL_LEFS = $(foreach macro,$(CPO_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)

@@ -1,6 +1,6 @@
 # Port timing from the clock tree on
 
-set constraints $::env(SDC_FILE)
+set constraints $::env(CPO_SDC_FILE)
 
 # Take back the reset exception, since placement has buffered rst_n
 set reset_ports [get_ports -quiet rst_n]
