@@ -655,6 +655,90 @@ task automatic test_fetch_error_beats;
   end
 endtask
 
+// STATUS read in the COMPARE cycle, the cycle after the unload's last strobe
+task automatic test_status_compare;
+  reg [63:0] offset;
+  reg [63:0] read_cycle;
+  begin
+    svc(SVC_BOOT, 0);
+    s_chain_first = 1'b0;
+    note("a reference run sets the COMPARE cycle");
+    svc(SVC_RUN, `RES(PASS));
+    offset = mon_last_strobe + 1 - mon_start;
+    note("STATUS read in the COMPARE cycle");
+    svc(SVC_PREPARE, `RES(PASS));
+    svc(SVC_START, 0);
+    apb_when = mon_start + offset;
+    apb_expect(`CPO_BIST_REG_STATUS, {20'd0, `RES(PASS), `CPO_BIST_ST_COMPARE, 4'd1},
+               32'hFFFF_FFFF);
+    read_cycle = apb_cycle;
+    if (read_cycle != mon_start + offset) tb_error("the read missed its cycle");
+    svc(SVC_FINISH, 0);
+    if (mon_last_strobe + 1 != read_cycle) tb_error("the read was not in the COMPARE cycle");
+  end
+endtask
+
+// An abort written in the COMPARE cycle: the abort wins over the compare fixed in that cycle
+task automatic test_abort_compare;
+  reg [63:0] offset;
+  reg [63:0] abort_cycle;
+  begin
+    svc(SVC_BOOT, 0);
+    s_chain_first = 1'b0;
+    note("a reference run sets the COMPARE cycle");
+    svc(SVC_RUN, `RES(PASS));
+    offset = mon_last_strobe + 1 - mon_start;
+    note("abort written in the COMPARE cycle");
+    svc(SVC_PREPARE, `RES(ABORTED));
+    svc(SVC_START, 0);
+    apb_when = mon_start + offset;
+    apb_write(`CPO_BIST_REG_CTRL, 32'd2);
+    abort_cycle = apb_cycle;
+    if (abort_cycle != mon_start + offset) tb_error("the abort missed its cycle");
+    svc(SVC_WAIT_END, 0);
+    if (mon_last_strobe + 1 != abort_cycle) tb_error("the abort was not in the COMPARE cycle");
+    expect_exit_after(abort_cycle, "the abort");
+    svc(SVC_RESULTS, 0);
+    svc(SVC_CLEAR, 0);
+    note("the next test passes");
+    svc(SVC_RUN, `RES(PASS));
+  end
+endtask
+
+// Aborts in the cycle in which the chain check is final, and in the cycle after it
+task automatic test_abort_chain_end;
+  reg [63:0] offset;
+  reg [63:0] abort_cycle;
+  begin
+    svc(SVC_BOOT, 0);
+    s_mode = `CPO_BIST_MODE_CHAIN;
+    note("a reference run sets the cycle of the last chain strobe");
+    svc(SVC_RUN, `RES(PASS));
+    offset = mon_chain_end - mon_start;
+
+    note("abort written in the third cycle after the last chain strobe");
+    svc(SVC_PREPARE, `RES(ABORTED));
+    svc(SVC_START, 0);
+    apb_when = mon_start + offset + 3;
+    apb_write(`CPO_BIST_REG_CTRL, 32'd2);
+    abort_cycle = apb_cycle;
+    svc(SVC_WAIT_END, 0);
+    if (mon_chain_end + 3 != abort_cycle) tb_error("the abort missed its cycle");
+    expect_exit_after(abort_cycle, "the abort");
+    svc(SVC_RESULTS, 0);
+    svc(SVC_CLEAR, 0);
+
+    note("abort written in the fourth cycle, after the chain result is fixed");
+    svc(SVC_PREPARE, `RES(PASS));
+    svc(SVC_START, 0);
+    apb_when = mon_start + offset + 4;
+    apb_write(`CPO_BIST_REG_CTRL, 32'd2);
+    abort_cycle = apb_cycle;
+    svc(SVC_FINISH, 0);
+    if (mon_chain_end + 4 != abort_cycle) tb_error("the abort missed its cycle");
+  end
+endtask
+
 task automatic run_ctrl_test(output found);
   begin
     found = 1'b1;
@@ -669,6 +753,9 @@ task automatic run_ctrl_test(output found);
     else if (test_name == "abort_load") abort_in(`CPO_BIST_ST_LOAD);
     else if (test_name == "abort_capture") abort_in(`CPO_BIST_ST_CAPTURE);
     else if (test_name == "abort_unload") abort_in(`CPO_BIST_ST_UNLOAD);
+    else if (test_name == "abort_compare") test_abort_compare;
+    else if (test_name == "abort_chain_end") test_abort_chain_end;
+    else if (test_name == "status_compare") test_status_compare;
     else if (test_name == "abort_late") test_abort_late;
     else if (test_name == "abort_end_cycle") test_abort_end_cycle;
     else if (test_name == "abort_bursts") test_abort_bursts;

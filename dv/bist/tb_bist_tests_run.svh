@@ -374,6 +374,26 @@ task automatic test_pattern_time;
   end
 endtask
 
+// Every divider from 1 to 16, alternating the modes, with the chain test first at every third
+task automatic test_divider_sweep;
+  integer divider;
+  begin
+    svc(SVC_BOOT, 0);
+    s_patterns = 25'd2;
+    s_init = 4'd1;
+    for (divider = 1; divider <= 16; divider = divider + 1) begin
+      s_divider = divider;
+      s_mode = (divider % 2) ? `CPO_BIST_MODE_PRPG : `CPO_BIST_MODE_DET;
+      s_chain_first = (divider % 3) == 0;
+      s_seed = next_random() | 64'd1;
+      s_base = s_base + 40'h1000;
+      $display("[%0d] divider %0d, mode %0d, chain test first %0d", cycle, divider, s_mode,
+               s_chain_first);
+      `RUN(`PASS);
+    end
+  end
+endtask
+
 task automatic run_run_test(output found);
   begin
     found = 1'b1;
@@ -384,6 +404,7 @@ task automatic run_run_test(output found);
     else if (test_name == "prpg_div16") test_divider(`CPO_BIST_MODE_PRPG, 5'd16);
     else if (test_name == "det_div2") test_divider(`CPO_BIST_MODE_DET, 5'd2);
     else if (test_name == "det_div16") test_divider(`CPO_BIST_MODE_DET, 5'd16);
+    else if (test_name == "divider_sweep") test_divider_sweep;
     else if (test_name == "pulses2") test_pulses2;
     else if (test_name == "settle15") test_settle15;
     else if (test_name == "init_range") test_init_range;
