@@ -5,6 +5,8 @@ COV_GATE_DIR := $(BUILD)/cov-gate
 COV_DATA := $(BUILD)/cov-data
 COV_MERGED := $(BUILD)/coverage.dat
 COV_REPORT := $(BUILD)/coverage.txt
+COV_BIST_MERGED := $(BUILD)/coverage-bist.dat
+COV_BIST_REPORT := $(BUILD)/coverage-bist.txt
 COV_EXCLUSIONS := dv/coverage/exclusions
 COV_TARGET := 90
 VERILATOR_COVERAGE ?= verilator_coverage
@@ -36,7 +38,7 @@ coverage-tools:
 	    command -v $$tool > /dev/null || { echo "coverage: $$tool is missing, so coverage can't run"; exit 1; }; \
 	done
 
-coverage-build: $(COV_TOP_DIR)/Vtb_top $(COV_GATE_DIR)/Vtb_gate
+coverage-build: $(COV_TOP_DIR)/Vtb_top $(COV_GATE_DIR)/Vtb_gate $(BIST_VL_DIR)/Vtb_bist
 
 $(COV_TOP_DIR)/Vtb_top: $(COV_TOP_SOURCES) | $(BUILD)
 	@echo "building the top-level testbench in verilator with coverage (log in $(BUILD)/cov-vl.build.log)"
@@ -53,11 +55,13 @@ $(COV_GATE_DIR)/Vtb_gate: $(COV_GATE_SOURCES) | $(BUILD)
 	    > $(BUILD)/cov-gate.build.log 2>&1 || (tail -40 $(BUILD)/cov-gate.build.log; exit 1)
 
 # Run every test, one data file a run. A set of runs that passed leaves a stamp, so the
-# runs of make test serve make coverage.
+# runs of make test serve make coverage. The logic BIST controller's runs and stamp are those
+# of test-bist-verilator (dv/bist/bist.mk).
 coverage-run: coverage-build
 	@status=0; \
 	$(MAKE) --no-print-directory $(COV_TOP_STAMP) || status=1; \
 	$(MAKE) --no-print-directory $(COV_GATE_STAMP) || status=1; \
+	$(MAKE) --no-print-directory $(BIST_COV_STAMP) || status=1; \
 	exit $$status
 
 $(COV_TOP_STAMP): $(COV_TOP_DIR)/Vtb_top $(TESTS) $(KNOWN)
@@ -78,11 +82,23 @@ $(COV_GATE_STAMP): $(COV_GATE_DIR)/Vtb_gate $(GATE_TESTS) $(GATE_KNOWN)
 	    +verilator+coverage+file+$(COV_DATA)/gate.{test}.{seed}.dat"
 	touch $@
 
-# Merge the passing runs and judge the figure
+# Merge the passing runs and judge each block on its own
 coverage-report:
-	python3 dv/coverage/coverage_report.py --data-dir $(COV_DATA) \
+	@rm -f $(COV_REPORT) $(COV_BIST_REPORT); \
+	status=0; \
+	python3 dv/coverage/coverage_report.py --block cpo_top --data-dir $(COV_DATA) \
 	    --log-dir top=$(BUILD)/logs/cov-top --log-dir gate=$(BUILD)/logs/cov-gate \
-	    --merged $(COV_MERGED) --rtl-list $(RTL_F) --exclusions $(COV_EXCLUSIONS) \
-	    --plan dv/tb/tb_cov.sv --known-misses dv/coverage/known_misses --checkers $(SVA_F) \
+	    --merged $(COV_MERGED) --rtl-list $(RTL_F) --other-rtl-list $(BIST_RTL_F) \
+	    --exclusions $(COV_EXCLUSIONS) --plan dv/tb/tb_cov.sv \
+	    --known-misses dv/coverage/known_misses --checkers $(SVA_F) \
 	    --target $(COV_TARGET) --report $(COV_REPORT) \
-	    --merge-tool $(VERILATOR_COVERAGE)
+	    --merge-tool $(VERILATOR_COVERAGE) || status=1; \
+	python3 dv/coverage/coverage_report.py --block cpo_bist_top --data-dir $(BIST_COV_DATA) \
+	    --log-dir bist=$(BUILD)/logs/bist-verilator \
+	    --merged $(COV_BIST_MERGED) --rtl-list $(BIST_RTL_F) --other-rtl-list $(RTL_F) \
+	    --exclusions $(COV_EXCLUSIONS) --plan $(BIST_COV_PLAN) \
+	    --known-misses dv/coverage/known_misses --checkers $(BIST_SVA_F) \
+	    --target $(COV_TARGET) --report $(COV_BIST_REPORT) \
+	    --merge-tool $(VERILATOR_COVERAGE) || status=1; \
+	grep -h "figures:" $(COV_REPORT) $(COV_BIST_REPORT) 2>/dev/null; \
+	exit $$status

@@ -16,8 +16,11 @@ class CoverageError(Exception):
     pass
 
 
+PREFIX = "coverage"
+
+
 def say(text):
-    print(f"coverage: {text}", flush=True)
+    print(f"{PREFIX}: {text}", flush=True)
 
 
 def parse_lines(text):
@@ -138,6 +141,13 @@ def select_runs(data_dir, log_dirs):
     return chosen, dropped
 
 
+def read_file_list(path):
+    """Source files of a file list, without its options and comments."""
+    with open(path) as handle:
+        return [line.strip() for line in handle
+                if line.strip() and not line.strip().startswith(("+", "-", "#", "//"))]
+
+
 def point_name(file_name, line):
     """Name a cover point by its label, or by its text where it has none."""
     with open(file_name, errors="replace") as handle:
@@ -152,9 +162,7 @@ def point_name(file_name, line):
 def checker_points(list_path):
     """Every labelled cover property of the checkers in a file list, as (file, label)."""
     points = set()
-    with open(list_path) as handle:
-        files = [line.strip() for line in handle
-                 if line.strip() and not line.strip().startswith(("+", "-", "#", "//"))]
+    files = read_file_list(list_path)
     if not files:
         raise CoverageError(f"no checker sources in {list_path}")
     for file_name in files:
@@ -168,6 +176,13 @@ def checker_points(list_path):
                 raise CoverageError(f"{file_name}:{number}: a cover property without a label")
             points.add((file_name, label))
     return points
+
+
+def plan_lines(path):
+    """Lines on which the plan file opens a cover property."""
+    with open(path, errors="replace") as handle:
+        return {number for number, text in enumerate(handle, 1)
+                if re.match(r"\s*cover\s+property\b", text)}
 
 
 def read_known_misses(path):
@@ -207,7 +222,10 @@ def main():
     parser.add_argument("--data-dir", required=True, help="one .dat file a run, LABEL.TEST.SEED.dat")
     parser.add_argument("--log-dir", action="append", default=[], help="LABEL=DIR of run logs")
     parser.add_argument("--merged", required=True)
+    parser.add_argument("--block", default="", help="name of the block, printed on every line")
     parser.add_argument("--rtl-list", required=True, help="the top's file list")
+    parser.add_argument("--other-rtl-list", action="append", default=[],
+                        help="file list of another block, whose exclusions its own run judges")
     parser.add_argument("--extra-rtl", action="append", default=[])
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--plan", required=True, help="the file that holds the plan's cover points")
@@ -221,6 +239,9 @@ def main():
     parser.add_argument("--merge-tool", default="verilator_coverage")
     args = parser.parse_args()
 
+    global PREFIX
+    if args.block:
+        PREFIX = f"coverage {args.block}"
     try:
         return report(args)
     except (CoverageError, OSError, subprocess.CalledProcessError) as error:
@@ -250,13 +271,11 @@ def report(args):
         raise CoverageError(f"{args.merged} holds no points")
 
     # List the RTL files
-    rtl_files = []
-    with open(args.rtl_list) as handle:
-        for line in handle:
-            line = line.strip()
-            if line and not line.startswith(("+", "-", "#", "//")):
-                rtl_files.append(line)
+    rtl_files = read_file_list(args.rtl_list)
     rtl_files += [name for name in args.extra_rtl if name not in rtl_files]
+    other_files = set()
+    for path in args.other_rtl_list:
+        other_files.update(read_file_list(path))
 
     # Fold the instances of each point together
     folded = {}
@@ -265,7 +284,9 @@ def report(args):
                keys.get("S", ""))
         folded[key] = folded.get(key, 0) + count
 
-    exclusions = read_exclusions(args.exclusions)
+    # Leave the exclusions of another block to that block's run
+    exclusions = [exclusion for exclusion in read_exclusions(args.exclusions)
+                  if exclusion["file"] in rtl_files or exclusion["file"] not in other_files]
     rows = []
     misses = {}
     totals = {"lines": [0, 0], "branches": [0, 0], "excluded": 0}
@@ -375,6 +396,8 @@ def report(args):
     failures = []
     if not plan_points:
         failures.append(f"no cover points of {args.plan} in the data")
+    for line in sorted(plan_lines(args.plan) - {line for _, line, _, _ in plan_points}):
+        failures.append(f"test plan cover point {args.plan}:{line} is not in the data")
     known_misses = read_known_misses(args.known_misses) if args.known_misses else {}
     for name, line, count, label in plan_points:
         if count == 0 and label not in known_misses:
@@ -383,6 +406,7 @@ def report(args):
             say(f"note: {label} is listed as a known miss but was hit; take it off the list")
 
     # Every checker cover point must be in the data, and hit unless listed
+    checker_figure = "no checkers given"
     if args.checkers:
         expected = checker_points(args.checkers)
         counts = {}
@@ -398,11 +422,19 @@ def report(args):
             elif counts[key] and label in known_misses:
                 say(f"note: {label} is listed as a known miss but was hit; take it off the list")
         missed = sum(1 for key in expected if counts.get(key, 0) == 0)
+        checker_figure = f"checker points {len(expected) - missed} of {len(expected)}"
         say(f"checker cover points hit: {len(expected) - missed} of {len(expected)}")
     if line_share < args.target:
         failures.append(f"lines at {line_share:.1f}%, below {args.target:.0f}%")
     if branch_share < args.target:
         failures.append(f"branches at {branch_share:.1f}%, below {args.target:.0f}%")
+    figures = (f"figures: lines {totals['lines'][0]} of {totals['lines'][1]} ({line_share:.1f}%), "
+               f"branches {totals['branches'][0]} of {totals['branches'][1]} "
+               f"({branch_share:.1f}%), plan points {plan_hits} of {len(plan_points)}, "
+               f"{checker_figure}")
+    with open(args.report, "a") as handle:
+        handle.write(f"{PREFIX}: {figures}\n")
+    say(figures)
     for failure in failures:
         say(f"FAIL: {failure}")
     if failures:
