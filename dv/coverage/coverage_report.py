@@ -63,6 +63,24 @@ def read_data(path):
     return points
 
 
+# One point of a data file, with the keys that every point needs checked separately
+DATA_LINE = re.compile(r"C '(?:\x01[^\x01\x02]+\x02[^\x01]*)+' \d+\n?")
+NEEDED_KEYS = ("\x01f\x02", "\x01l\x02", "\x01t\x02")
+
+
+def check_data(path):
+    """Refuse a run's data file with a line that can't be read.
+
+    The merge tool drops such lines without a word, so every input is checked before the merge.
+    """
+    with open(path, encoding="latin-1") as handle:
+        for number, line in enumerate(handle, 1):
+            if line == "\n" or line.startswith("#"):
+                continue
+            if not DATA_LINE.fullmatch(line) or not all(key in line for key in NEEDED_KEYS):
+                raise CoverageError(f"{path}:{number}: unparsed line: {line.rstrip()[:80]!r}")
+
+
 def read_exclusions(path):
     """Read 'file place reason' lines.
 
@@ -263,6 +281,8 @@ def report(args):
             raise CoverageError(f"no passing run of the {label} testbench gave data")
 
     # Merge the runs
+    for data in chosen:
+        check_data(data)
     say(f"merging {len(chosen)} files into {args.merged}")
     subprocess.run([args.merge_tool, "--write", args.merged] + chosen, check=True,
                    stdout=subprocess.DEVNULL)
