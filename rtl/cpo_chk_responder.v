@@ -66,8 +66,9 @@ module cpo_chk_responder #(
     reg [COUNT_W-1:0] queue_count_next;
     reg [COUNT_W-1:0] w_ahead_reg;
     reg [COUNT_W-1:0] w_ahead_next;
-    reg [ID_W-1:0] queue_head_reg;
-    reg [ID_W-1:0] queue_head_next;
+    reg [ID_W-1:0] head_id;
+    reg [IDS-1:0] head_hot_reg;
+    reg [IDS-1:0] head_hot_next;
 
     // Free read entries, oldest first
     reg [ENTRY_W-1:0] free_mem[0:READS-1];
@@ -78,9 +79,8 @@ module cpo_chk_responder #(
     reg [FREE_W-1:0] free_count_reg;
     reg [FREE_W-1:0] free_count_next;
 
-    // B pick, the lowest ID with a positive balance
-    reg [IDS-1:0] b_pick_reg;
-    reg [IDS-1:0] b_pick_next;
+    // Groups of eight IDs with a positive balance
+    reg [PICK_GROUPS-1:0] ready_group_reg;
 
     // Responder outputs
     reg resp_bvalid_reg;
@@ -103,12 +103,8 @@ module cpo_chk_responder #(
     // Per-ID and per-entry state
     wire [IDS-1:0] write_open_any;
     wire [IDS-1:0] ready_any;
-    wire [IDS-1:0] ready_any_if_done;
-    wire [IDS-1:0] ready_any_cut_take;
-    wire [IDS-1:0] ready_any_line_take;
-    wire [IDS-1:0] ready_any_cut_both;
-    wire [IDS-1:0] ready_any_line_both;
-    wire [IDS-1:0] done_lower;
+    wire [IDS-1:0] ready_any_next;
+    wire [PICK_GROUPS-1:0] ready_group_next;
     wire [IDS-1:0] read_open;
     wire [ENTRY_W-1:0] read_tail[0:IDS-1];
     wire [READS-1:0] entry_offer;
@@ -123,20 +119,12 @@ module cpo_chk_responder #(
     wire aw_add;
     wire w_last;
     wire w_done;
-    wire [ID_W-1:0] w_done_id;
 
     wire [IDS-1:0] line_b_hot;
+    wire [PICK_GROUPS-1:0] b_pick_group;
+    wire [IDS-1:0] b_pick;
     wire [IDS-1:0] b_offer;
-    wire b_offer_open;
     wire b_take_go;
-    wire b_take_any;
-    wire [IDS-1:0] done_hot;
-    wire [IDS-1:0] pick_no_take;
-    wire [IDS-1:0] pick_cut_take;
-    wire [IDS-1:0] pick_line_take;
-    wire done_first_no_take;
-    wire done_first_cut_take;
-    wire done_first_line_take;
     wire resp_b_launch;
     reg [ID_W-1:0] b_pick_id;
 
@@ -166,40 +154,9 @@ module cpo_chk_responder #(
     wire r_pop;
 
     integer pick_index;
+    integer head_index;
     integer free_index;
     integer entry_index;
-
-    // Lowest set flag as a one-hot word
-    // Groups of eight keep both priority chains short.
-    function [IDS-1:0] lowest_hot;
-        input [IDS-1:0] flags;
-        reg [PICK_GROUPS-1:0] group_any;
-        reg group_below;
-        reg member_below;
-        integer group;
-        integer member;
-        integer lower;
-        begin
-            lowest_hot = {IDS{1'b0}};
-            for (group = 0; group < PICK_GROUPS; group = group + 1) begin
-                group_any[group] = |flags[group*PICK_GROUP+:PICK_GROUP];
-            end
-            for (group = 0; group < PICK_GROUPS; group = group + 1) begin
-                group_below = 1'b0;
-                for (lower = 0; lower < group; lower = lower + 1) begin
-                    group_below = group_below | group_any[lower];
-                end
-                for (member = 0; member < PICK_GROUP; member = member + 1) begin
-                    member_below = 1'b0;
-                    for (lower = 0; lower < member; lower = lower + 1) begin
-                        member_below = member_below | flags[group*PICK_GROUP+lower];
-                    end
-                    lowest_hot[group*PICK_GROUP+member] = flags[group*PICK_GROUP+member]
-                        & ~group_below & ~member_below;
-                end
-            end
-        end
-    endfunction
 
     // Queue AW IDs in acceptance order
     assign queue_full = (queue_count_reg == QUEUE_FULL);
@@ -211,7 +168,6 @@ module cpo_chk_responder #(
     // Complete the oldest AW once a last W beat is available
     // W may run ahead of its AW. Completed bursts are counted until their AW arrives.
     assign w_done = ~queue_empty & ((w_ahead_reg != {COUNT_W{1'b0}}) | w_last);
-    assign w_done_id = queue_head_reg;
     assign queue_rd_step = (queue_rd_reg == QUEUE_LAST) ? {QUEUE_PTR_W{1'b0}} : queue_rd_reg + 1'b1;
 
     always @* begin
@@ -231,14 +187,18 @@ module cpo_chk_responder #(
             - {{(COUNT_W - 1) {1'b0}}, w_done};
     end
 
-    // Keep the oldest queued ID in a register
+    // Keep the oldest queued ID as a one-hot word
     // A new AW becomes the oldest when the queue is empty after this cycle's completion.
     always @* begin
-        queue_head_next = queue_head_reg;
-        if (w_done) begin
-            queue_head_next = (queue_single && aw_add) ? aw_id : queue_id_mem[queue_rd_step];
-        end else if (queue_empty && aw_add) begin
-            queue_head_next = aw_id;
+        head_id = aw_id;
+        if (w_done && !(queue_single && aw_add)) begin
+            head_id = queue_id_mem[queue_rd_step];
+        end
+        head_hot_next = head_hot_reg;
+        if (w_done || (queue_empty && aw_add)) begin
+            for (head_index = 0; head_index < IDS; head_index = head_index + 1) begin
+                head_hot_next[head_index] = (head_id == head_index[ID_W-1:0]);
+            end
         end
     end
 
@@ -248,13 +208,13 @@ module cpo_chk_responder #(
             queue_rd_reg <= {QUEUE_PTR_W{1'b0}};
             queue_count_reg <= {COUNT_W{1'b0}};
             w_ahead_reg <= {COUNT_W{1'b0}};
-            queue_head_reg <= {ID_W{1'b0}};
+            head_hot_reg <= {IDS{1'b0}};
         end else begin
             queue_wr_reg <= queue_wr_next;
             queue_rd_reg <= queue_rd_next;
             queue_count_reg <= queue_count_next;
             w_ahead_reg <= w_ahead_next;
-            queue_head_reg <= queue_head_next;
+            head_hot_reg <= head_hot_next;
         end
     end
 
@@ -264,54 +224,54 @@ module cpo_chk_responder #(
         end
     end
 
-    // Offer a B for one ID
-    // In the cut the offer is the registered pick, else the delay line's B. The take itself
-    // depends on BREADY at the port, so it only selects between picks made ahead.
-    assign line_b_hot = {{(IDS - 1) {1'b0}}, 1'b1} << line_b_id;
-    assign b_offer = cut ? b_pick_reg : line_b_hot;
-    assign b_offer_open = cut ? |(b_pick_reg & write_open_any) : |(line_b_hot & write_open_any);
-    assign resp_b_launch = track & cut & (|b_pick_reg) & (~resp_bvalid_reg | resp_bready);
-    assign b_take_go = track & (cut ? resp_b_launch : line_b_accept);
-    assign b_take_any = b_take_go & b_offer_open;
+    // Pick the lowest ID with a positive balance
+    // A register per group of eight IDs keeps the pick to two short priority chains from
+    // flops, and the take and the completion of this cycle only update the balances.
+    genvar group;
+    genvar member;
+    generate
+        for (group = 0; group < PICK_GROUPS; group = group + 1) begin : g_group
+            wire [PICK_GROUP-1:0] members;
 
-    // Pick the next B from the balances of the next cycle
-    // The picks are made ahead for no take and for a take of either offer. A completed
-    // write can only add its own ID, which wins when no lower ID is ready. The cut, the
-    // take and the completion then only select.
-    assign done_hot = {{(IDS - 1) {1'b0}}, 1'b1} << w_done_id;
-    assign pick_no_take = lowest_hot(ready_any);
-    assign pick_cut_take = lowest_hot(ready_any_cut_take);
-    assign pick_line_take = lowest_hot(ready_any_line_take);
-    assign done_first_no_take = (|(done_hot & ready_any_if_done)) & ~(|(ready_any & done_lower));
-    assign done_first_cut_take = (|(done_hot & ready_any_cut_both))
-        & ~(|(ready_any_cut_take & done_lower));
-    assign done_first_line_take = (|(done_hot & ready_any_line_both))
-        & ~(|(ready_any_line_take & done_lower));
+            assign members = ready_any[group*PICK_GROUP+:PICK_GROUP];
+            assign ready_group_next[group] = |ready_any_next[group*PICK_GROUP+:PICK_GROUP];
 
-    always @* begin
-        if (!b_take_any) begin
-            b_pick_next = (w_done && done_first_no_take) ? done_hot : pick_no_take;
-        end else if (cut) begin
-            b_pick_next = (w_done && done_first_cut_take) ? done_hot : pick_cut_take;
-        end else begin
-            b_pick_next = (w_done && done_first_line_take) ? done_hot : pick_line_take;
+            if (group == 0) begin : g_first
+                assign b_pick_group[group] = ready_group_reg[group];
+            end else begin : g_later
+                assign b_pick_group[group] = ready_group_reg[group] & ~|ready_group_reg[group-1:0];
+            end
+
+            assign b_pick[group*PICK_GROUP] = b_pick_group[group] & members[0];
+            for (member = 1; member < PICK_GROUP; member = member + 1) begin : g_member
+                assign b_pick[group*PICK_GROUP+member] = b_pick_group[group] & members[member]
+                    & ~|members[member-1:0];
+            end
         end
-    end
+    endgenerate
 
     always @(posedge clk) begin
         if (!rst_n || !track) begin
-            b_pick_reg <= {IDS{1'b0}};
+            ready_group_reg <= {PICK_GROUPS{1'b0}};
         end else begin
-            b_pick_reg <= b_pick_next;
+            ready_group_reg <= ready_group_next;
         end
     end
 
     always @* begin
         b_pick_id = {ID_W{1'b0}};
         for (pick_index = 0; pick_index < IDS; pick_index = pick_index + 1) begin
-            b_pick_id = b_pick_id | ({ID_W{b_pick_reg[pick_index]}} & pick_index[ID_W-1:0]);
+            b_pick_id = b_pick_id | ({ID_W{b_pick[pick_index]}} & pick_index[ID_W-1:0]);
         end
     end
+
+    // Offer a B for one ID
+    // In the cut the offer is the pick, else the delay line's B. The take itself depends on
+    // BREADY at the port, so it only enables the balance updates.
+    assign line_b_hot = {{(IDS - 1) {1'b0}}, 1'b1} << line_b_id;
+    assign b_offer = cut ? b_pick : line_b_hot;
+    assign resp_b_launch = track & cut & (|ready_group_reg) & (~resp_bvalid_reg | resp_bready);
+    assign b_take_go = track & (cut ? resp_b_launch : line_b_accept);
 
     // Hand out free read entries in order
     // Which entry a read gets is never seen outside, so a queue of free entries replaces a
@@ -445,7 +405,7 @@ module cpo_chk_responder #(
             // The balance goes negative when the delay line answers before the checker's last
             // W beat, which keeps a second B from being made for that AW.
             assign add_here = aw_add & (aw_id == ID_VALUE);
-            assign done_here = w_done & (w_done_id == ID_VALUE);
+            assign done_here = w_done & head_hot_reg[id];
 
             // Take a B only for a write the checker has open
             assign take_here = b_take_go & b_offer[id] & write_open_any[id];
@@ -463,18 +423,8 @@ module cpo_chk_responder #(
             assign ready_any_up = ~ready_up[BALANCE_W-1] & (ready_up != {BALANCE_W{1'b0}});
             assign ready_any_down = ~ready_down[BALANCE_W-1] & (ready_down != {BALANCE_W{1'b0}});
             assign ready_any[id] = ready_any_reg;
-            assign ready_any_if_done[id] = ready_any_up;
-            assign ready_any_cut_take[id] = b_pick_reg[id] ? ready_any_down : ready_any_reg;
-            assign ready_any_line_take[id] = line_b_hot[id] ? ready_any_down : ready_any_reg;
-            assign ready_any_cut_both[id] = b_pick_reg[id] ? ready_any_reg : ready_any_up;
-            assign ready_any_line_both[id] = line_b_hot[id] ? ready_any_reg : ready_any_up;
-
-            // Mark the IDs below the completing one
-            if (id == IDS - 1) begin : g_top_id
-                assign done_lower[id] = 1'b0;
-            end else begin : g_lower_id
-                assign done_lower[id] = |done_hot[IDS-1:id+1];
-            end
+            assign ready_any_next[id] = take_here ? (done_here ? ready_any_reg : ready_any_down)
+                : (done_here ? ready_any_up : ready_any_reg);
 
             // Link reads of one ID in order
             assign append_here = ar_add & (ar_id == ID_VALUE);
@@ -492,8 +442,7 @@ module cpo_chk_responder #(
                 end else begin
                     open_reg <= open_next;
                     ready_reg <= ready_next;
-                    ready_any_reg <= take_here ? (done_here ? ready_any_reg : ready_any_down)
-                        : (done_here ? ready_any_up : ready_any_reg);
+                    ready_any_reg <= ready_any_next[id];
                     list_open_reg <= list_open_next;
                     tail_reg <= tail_next;
                 end

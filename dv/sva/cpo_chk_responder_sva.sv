@@ -36,12 +36,15 @@ module cpo_chk_responder_sva #(
     input logic [$clog2(WRITES+1)-1:0] w_ahead,
     input logic [(1<<ID_W)-1:0] ready_any,
     input logic [(1<<ID_W)-1:0] b_pick,
+    input logic [(((1<<ID_W) >= 8) ? (1<<ID_W) / 8 : 1)-1:0] ready_group,
     input logic [(1<<ID_W)-1:0] read_open,
     input logic select_valid,
     input logic [ID_W-1:0] select_id
 );
 
     localparam int IDS = 1 << ID_W;
+    localparam int PICK_GROUP = (IDS >= 8) ? 8 : IDS;
+    localparam int PICK_GROUPS = IDS / PICK_GROUP;
 
     // Reference view of the checker's open requests
     int accepted_writes[IDS];
@@ -168,9 +171,17 @@ module cpo_chk_responder_sva #(
     a_w_ahead_limit :
     assert property (@(posedge clk) disable iff (!rst_n) w_ahead < WRITES);
 
-    // Check the registered pick and the R offer against the state they stand for
+    // Check the pick, its group flags and the R offer against the state they stand for
     a_pick_lowest :
     assert property (@(posedge clk) disable iff (!rst_n) b_pick == (ready_any & (~ready_any + 1'b1)));
+
+    generate
+        for (genvar group = 0; group < PICK_GROUPS; group++) begin : g_group
+            a_group_flag :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                ready_group[group] == |ready_any[group*PICK_GROUP+:PICK_GROUP]);
+        end
+    endgenerate
 
     a_select_open :
     assert property (@(posedge clk) disable iff (!rst_n) select_valid |-> read_open[select_id]);
@@ -221,7 +232,8 @@ bind cpo_chk_responder cpo_chk_responder_sva #(
     .outstanding(outstanding),
     .w_ahead(w_ahead_reg),
     .ready_any(ready_any),
-    .b_pick(b_pick_reg),
+    .b_pick(b_pick),
+    .ready_group(ready_group_reg),
     .read_open(read_open),
     .select_valid(select_valid_reg),
     .select_id(select_id_reg)
