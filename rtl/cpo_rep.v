@@ -158,10 +158,10 @@ module cpo_rep #(
     wire [2*WD_W-1:0] core_w;
     wire [2*A_W-1:0] core_ar;
 
-    // Slice results
-    wire [1:0] slice_awready;
-    wire [1:0] slice_wready;
-    wire [1:0] slice_arready;
+    // Queue and slice results
+    wire [1:0] queue_awready;
+    wire [1:0] queue_wready;
+    wire [1:0] queue_arready;
     wire [1:0] slice_bvalid;
     wire [2*B_W-1:0] slice_b;
     wire [1:0] slice_rvalid;
@@ -236,7 +236,7 @@ module cpo_rep #(
     assign checker_axi_from_line = lock_active & ~chk_direct & ~chk_cut;
     assign checker_control_from_line = lock_active & ~chk_direct;
 
-    // Register-slice both cores
+    // Register both cores' channels
     genvar core;
     generate
         for (core = 0; core < 2; core = core + 1) begin : g_core
@@ -250,6 +250,12 @@ module cpo_rep #(
             wire [A_W-1:0] ar_m_data;
             wire b_s_ready;
             wire r_s_ready;
+            // The queues' own readies throttle the core, so their levels are left unread
+            /* verilator lint_off UNUSEDSIGNAL */
+            wire [1:0] aw_level;
+            wire [1:0] w_level;
+            wire [1:0] ar_level;
+            /* verilator lint_on UNUSEDSIGNAL */
 
             assign sunk = (core == 1) & checker_sunk;
             assign blocked = sunk | offline_isolate[core];
@@ -281,43 +287,52 @@ module cpo_rep #(
                 s_axi_arprot[core*`CPO_PROT_W+:`CPO_PROT_W]
             };
 
-            cpo_axi_slice #(
-                .WIDTH(A_W)
-            ) u_aw_slice (
+            // Queue each request channel in two entries
+            // The queue passes the same beats in the same cycles as a register slice, but the
+            // mux's ready only moves its read pointer and never enables the data flops.
+            cpo_fifo #(
+                .WIDTH(A_W),
+                .DEPTH(2)
+            ) u_aw_queue (
                 .clk(clk),
                 .rst_n(rst_n),
-                .s_valid(s_axi_awvalid[core] & ~blocked),
-                .s_ready(slice_awready[core]),
-                .s_data(core_aw[core*A_W+:A_W]),
-                .m_valid(aw_m_valid),
-                .m_ready(m_axi_awready[core] & ~blocked),
-                .m_data(aw_m_data)
+                .in_valid(s_axi_awvalid[core] & ~blocked),
+                .in_ready(queue_awready[core]),
+                .in_data(core_aw[core*A_W+:A_W]),
+                .out_valid(aw_m_valid),
+                .out_ready(m_axi_awready[core] & ~blocked),
+                .out_data(aw_m_data),
+                .level(aw_level)
             );
 
-            cpo_axi_slice #(
-                .WIDTH(WD_W)
-            ) u_w_slice (
+            cpo_fifo #(
+                .WIDTH(WD_W),
+                .DEPTH(2)
+            ) u_w_queue (
                 .clk(clk),
                 .rst_n(rst_n),
-                .s_valid(s_axi_wvalid[core] & ~blocked),
-                .s_ready(slice_wready[core]),
-                .s_data(core_w[core*WD_W+:WD_W]),
-                .m_valid(w_m_valid),
-                .m_ready(m_axi_wready[core] & ~blocked),
-                .m_data(w_m_data)
+                .in_valid(s_axi_wvalid[core] & ~blocked),
+                .in_ready(queue_wready[core]),
+                .in_data(core_w[core*WD_W+:WD_W]),
+                .out_valid(w_m_valid),
+                .out_ready(m_axi_wready[core] & ~blocked),
+                .out_data(w_m_data),
+                .level(w_level)
             );
 
-            cpo_axi_slice #(
-                .WIDTH(A_W)
-            ) u_ar_slice (
+            cpo_fifo #(
+                .WIDTH(A_W),
+                .DEPTH(2)
+            ) u_ar_queue (
                 .clk(clk),
                 .rst_n(rst_n),
-                .s_valid(s_axi_arvalid[core] & ~blocked),
-                .s_ready(slice_arready[core]),
-                .s_data(core_ar[core*A_W+:A_W]),
-                .m_valid(ar_m_valid),
-                .m_ready(m_axi_arready[core] & ~blocked),
-                .m_data(ar_m_data)
+                .in_valid(s_axi_arvalid[core] & ~blocked),
+                .in_ready(queue_arready[core]),
+                .in_data(core_ar[core*A_W+:A_W]),
+                .out_valid(ar_m_valid),
+                .out_ready(m_axi_arready[core] & ~blocked),
+                .out_data(ar_m_data),
+                .level(ar_level)
             );
 
             cpo_axi_slice #(
@@ -351,12 +366,13 @@ module cpo_rep #(
                 .m_data(slice_r[core*R_W+:R_W])
             );
 
-            // Keep a sunk checker and an isolated core off the mux
-            // An isolated core takes and drops any response, so a stray one can't block the
-            // partner's B or R path.
-            assign m_axi_awvalid[core] = aw_m_valid & ~blocked;
-            assign m_axi_wvalid[core] = w_m_valid & ~blocked;
-            assign m_axi_arvalid[core] = ar_m_valid & ~blocked;
+            // Keep an isolated core off the mux
+            // A sunk checker's queues are already empty, as a bound assertion checks, so the
+            // valids leave out the mode inputs and stay off their long paths. An isolated core
+            // takes and drops any response, so a stray one can't block the partner's B or R path.
+            assign m_axi_awvalid[core] = aw_m_valid & ~offline_isolate[core];
+            assign m_axi_wvalid[core] = w_m_valid & ~offline_isolate[core];
+            assign m_axi_arvalid[core] = ar_m_valid & ~offline_isolate[core];
             assign m_axi_bready[core] = offline_isolate[core] | (b_s_ready & ~sunk);
             assign m_axi_rready[core] = offline_isolate[core] | (r_s_ready & ~sunk);
 
@@ -389,9 +405,9 @@ module cpo_rep #(
     endgenerate
 
     // Present nothing to an isolated core
-    assign port_awready = slice_awready & ~offline_isolate;
-    assign port_wready = slice_wready & ~offline_isolate;
-    assign port_arready = slice_arready & ~offline_isolate;
+    assign port_awready = queue_awready & ~offline_isolate;
+    assign port_wready = queue_wready & ~offline_isolate;
+    assign port_arready = queue_arready & ~offline_isolate;
     assign port_bvalid = slice_bvalid & ~offline_isolate;
     assign port_rvalid = slice_rvalid & ~offline_isolate;
 
