@@ -129,8 +129,7 @@ each block's checker list (``dv/sva/sva.f`` and ``dv/sva/bist_sva.f``), and the 
 by reading the plan file, so a new point is judged as soon as it is written. A point that is
 never hit fails the target unless its label is listed in ``dv/coverage/known_misses``, one a
 line with the reason. A point that is missing from the data, or a checker point written
-without a label, also fails it. Two points are listed today, ``c_commit_cancel`` (see below)
-and ``c_abort_compare`` (see `Logic BIST controller test plan`_).
+without a label, also fails it. One point is listed today, ``c_commit_cancel`` (see below).
 
 The hazard paths below are reached only by the tests named beside them, which sweep their
 stimulus a cycle at a time across the window in which the point can fire.
@@ -206,10 +205,8 @@ cycle. The dividers from 4 to 15 are reached only by ``divider_sweep``, which ru
 each divider, and the one-cycle COMPARE step only by ``status_compare`` (the checker's
 ``c_step_compare``) and ``abort_compare``. ``abort_compare`` writes the abort in the COMPARE
 cycle and expects ABORTED, because the end causes win over the compare fixed in the same
-cycle. It fails on the present design, which ends the test as PASS, so it is on
-``dv/bist/known_issues.txt`` and ``c_abort_compare`` is listed in
-``dv/coverage/known_misses``. ``abort_chain_end`` checks the same rule in the cycle in which
-the chain check is final, and passes.
+cycle. ``abort_chain_end`` checks the same rule in the cycle in which the chain check is
+final.
 
 Note that the report reads a checker's cover point by its label, so the copies of a point in a
 ``generate`` loop (``c_result`` for each result, ``c_core_shifts`` for each core) count as one,

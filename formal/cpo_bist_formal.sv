@@ -556,7 +556,7 @@ module cpo_bist_formal #(
             if (seq_running && dut.u_seq.fixed_reg)
                 assert (dut.u_seq.run_exit_reg || (phase == PHASE_COMPARE) ||
                     (phase == PHASE_EXIT));
-            if (seq_running && ((phase == PHASE_COMPARE) || (phase == PHASE_EXIT)))
+            if (seq_running && (phase == PHASE_EXIT))
                 assert (dut.u_seq.fixed_reg || dut.u_occ.run_done_reg);
             if (seq_running && dut.u_occ.wait_reg)
                 assert (dut.u_seq.timer_reg <= (1 << FETCH_TMO_LOG) + 1);

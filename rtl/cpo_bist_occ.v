@@ -252,7 +252,6 @@ module cpo_bist_occ (
                             end
                             default: begin
                                 phase_next = PH_COMPARE;
-                                run_done_next = 1'b1;
                             end
                         endcase
                     end else begin
@@ -309,9 +308,13 @@ module cpo_bist_occ (
                 end
             end
 
+            // End the run in the compare cycle itself
+            // An abort written in the compare cycle reaches the sequencer one cycle later, and it
+            // must still find the run open, because the end causes win over the compare.
             PH_COMPARE: begin
                 phase_next = PH_EXIT;
                 count_next = EXIT_LAST;
+                run_done_next = 1'b1;
             end
 
             PH_EXIT: begin
