@@ -224,8 +224,8 @@ The synthesized netlist is built in ``build/equiv/synth/cpo_bist_top``, with the
 guide the proof. It is the netlist of ``make synth-bist``. ``make pnr-cpo_bist_top`` keeps the
 stages of its own synthesis in ``build/pnr/cpo_bist_top/synth/stages``, and
 ``make equiv-pnr-cpo_bist_top`` takes them as hints, without which the proof gets no answer.
-You must lay the controller out again
-after a change of the RTL, because a routed netlist of older RTL fails the proof.
+You must lay the controller out again after a change of the RTL, because a routed netlist of
+older RTL fails the proof.
 ``GLS_BIST_TEST`` and ``GLS_SEED`` pick another test and seed for ``make gls-bist``, and
 ``GLS_BIST_NETLIST`` another netlist for both simulation targets. Every target fails where its
 netlist, the cell models or the checker's answer is missing.
@@ -276,38 +276,38 @@ These runs were made on the present RTL, with three cores each on a shared machi
      - Figures
    * - ``make synth-bist``
      - Met
-     - 22,924 cells and 6,140 flops, worst slack 398.6 ps, in 4 s
+     - 22,975 cells and 6,141 flops, worst slack 398.6 ps, in 4 s
    * - ``make equiv-bist-synth``
      - Proved
-     - 382 output bits and 12,280 register inputs compared, in 8 s. A second run, beside
-       another proof, took 36 s
+     - In 6 s
    * - ``make pnr-cpo_bist_top``
      - Passed
-     - 24,250 cells, every net routed, 0 DRC, worst setup slack 739.9 ps (WC), worst hold
-       slack 25.0 ps (BC), 107 s in the router. A second run with the stages kept wrote
-       the same routed netlist
+     - 24,366 cells, every net routed, 0 DRC, worst setup slack 721.8 ps (WC), worst hold
+       slack 22.2 ps (BC), 105 s in the router
    * - ``make equiv-pnr-cpo_bist_top``
      - Proved
-     - 382 output bits and 12,270 register inputs compared, in 48 s with the stages of the
-       layout run's synthesis as hints. The same routed netlist without hints got no answer
-       after 1,179 s, which failed the target
+     - In 9 s, with the stages of the layout run's synthesis as hints
    * - ``make gls-bist``
      - Passed
-     - ``pulses2`` with seed 1, in 2 s. The two pattern phases took 96 and 100 cycles, as
-       the formula gives
+     - ``pulses2`` with seed 1, in 2 s
    * - ``make gls-bist GLS_BIST_TEST=...``
      - Passed
-     - Every one of the 52 tests of ``dv/bist/tests.txt``, each with seed 1
+     - Every one of the 56 tests of ``dv/bist/tests.txt``, each with seed 1
    * - ``make gls-bist-reset``
      - Passed
      - 24 cycles, with none of the 283 bits X and every value as specified, in under 1 s
+
+In an earlier run, on the RTL before the fault rails were kept apart and before a run ended in
+its compare cycle, the routed netlist without hints got no answer after 1,179 s, which failed
+the target, so the hints are needed.
 
 Both checks were also run on copies of the synthesized netlist with a planted fault. A copy in
 which the flop of ``fault_o[1]`` drives an open net failed the reset check, which named
 ``fault_o`` bits 0 and 1 in the first reset cycle. A copy in which bit 5 of the MISR loads bit
 6 failed ``pulses2`` on RESULT, FAULT_STATUS and the signature, in both of its tests.
 
-Note that synthesis joins the two flops of ``fault_o``. The netlist has one flop for
-``fault_o[1]`` and an inverter for ``fault_o[0]``, where the Logic BIST controller interface
-specification (section Ports) asks for two separate flops. The proofs allow joined flops, so
-they do not see this. The routed netlist has the same single flop.
+Synthesis used to join the two flops of ``fault_o`` into one flop and an inverter, because
+their values are always complementary, and the proofs allow joined flops, so they did not see
+it. Both fault registers of both blocks now carry the ``keep`` attribute, and the netlists hold
+two flops for each fault output, as the Logic BIST controller interface specification (section
+Ports) asks.
