@@ -504,16 +504,17 @@ module cpo_regs (
 
             // Arm the refusal count in the setup phase
             // The count's enable must not start at PSEL, because synthesis feeds it in as the
-            // carry of the counter's increment, a 32-stage chain that misses the clock.
+            // carry of the counter's increment, a 32-stage chain that misses the clock. The
+            // value checks stay out of the armed flags and join from their own register.
             always @(posedge clk) begin
                 if (!rst_n) begin
                     mode_armed_reg  <= 1'b0;
                     clear_armed_reg <= 1'b0;
                 end else begin
                     mode_armed_reg <= decode_en && pair_hit[pair] && s_apb_pwrite &&
-                        !static_error_next && (offset == `CPO_REG_MODE_REQ);
+                        (offset == `CPO_REG_MODE_REQ);
                     clear_armed_reg <= decode_en && pair_hit[pair] && s_apb_pwrite &&
-                        !static_error_next && (offset == `CPO_REG_FAULT_CLEAR);
+                        (offset == `CPO_REG_FAULT_CLEAR);
                 end
             end
 
@@ -542,8 +543,8 @@ module cpo_regs (
                         exit_count_reg <= exit_count_reg + 1'b1;
                     end
                     // A clear refused while a core is offline counts, unlike other refused clears
-                    if ((mode_armed_reg && !mode_req_ready[pair]) ||
-                        (clear_armed_reg && (|st_offline[2*pair+:2]))) begin
+                    if (!static_error_reg && ((mode_armed_reg && !mode_req_ready[pair]) ||
+                        (clear_armed_reg && (|st_offline[2*pair+:2])))) begin
                         refused_count_reg <= refused_count_reg + 1'b1;
                     end
                     if (ev_proterr[pair]) begin
