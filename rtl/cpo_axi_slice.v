@@ -64,7 +64,14 @@ module cpo_axi_slice #(
             end else if (s_accept) begin
                 m_data_reg <= s_data;
             end
-        end else if (s_accept) begin
+        end
+    end
+
+    // Copy every accepted beat into the skid entry
+    // The copy only counts when the output stalls, so its enable leaves out m_ready, which is
+    // often a late signal from the far side, and m_ready drives only the output register.
+    always @(posedge clk) begin
+        if (s_accept) begin
             skid_data_reg <= s_data;
         end
     end
