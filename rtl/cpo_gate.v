@@ -102,7 +102,8 @@ module cpo_gate #(
     localparam ROW_W = IDX_W - 1;
     localparam BANK_LINES = LINES / 2;
     localparam A_W = `CPO_AXI_A_W + `CPO_FID_W - `CPO_ID_W;
-    localparam AW_W = A_W + 2;
+    localparam AW_W = A_W + 5;
+    localparam KEY_W = `CPO_TAG_W + `CPO_PROT_W + `CPO_CACHE_W;
     localparam WD_W = `CPO_DATA_W + `CPO_STRB_W + 1;
     localparam RD_W = `CPO_FID_W + `CPO_DATA_W + `CPO_RESP_W + 1;
     localparam ATTR_W = `CPO_TAG_W + `CPO_PROT_W + `CPO_CACHE_W + 7 + `CPO_SIZE_W + `CPO_BURST_W +
@@ -111,6 +112,8 @@ module cpo_gate #(
     localparam [COUNT_W-1:0] ROUTE_MAX = 8'd255;
     localparam [31:0] LINES_WIDE = LINES;
     localparam [PTR_W-1:0] LINE_COUNT = LINES_WIDE[PTR_W-1:0];
+    localparam [31:0] LAST_LINE_COUNT_WIDE = LINES - 1;
+    localparam [PTR_W-1:0] LAST_LINE_COUNT = LAST_LINE_COUNT_WIDE[PTR_W-1:0];
     localparam [31:0] OPEN_LIMIT_WIDE = LINES * `CPO_GATE_OPEN_LIMIT / `CPO_LINES;
     localparam [PTR_W-1:0] OPEN_LIMIT = OPEN_LIMIT_WIDE[PTR_W-1:0];
     localparam WMARK_SHIFT = 17;
@@ -148,6 +151,41 @@ module cpo_gate #(
     wire [A_W-1:0] ar_data;
     wire [1:0] ar_state;
 
+    // Classify each write before its slice
+    // The intake's acceptance loads this slice, so the refusal, device and line tests ride in the
+    // payload instead of being decoded from the slice's own address bits in the same cycle.
+    wire aw_in_crosses;
+    wire aw_in_device;
+    wire aw_in_refuse;
+    wire aw_in_same_line;
+    wire [KEY_W-1:0] aw_in_key;
+    reg [KEY_W-1:0] aw_last_key_reg;
+
+    cpo_gate_span u_aw_span (
+        .offset(s_axi_awaddr[5:0]),
+        .len(s_axi_awlen),
+        .size(s_axi_awsize),
+        .burst(s_axi_awburst),
+        .crosses(aw_in_crosses)
+    );
+
+    assign aw_in_device = !s_axi_awcache[`CPO_CACHE_MODIFIABLE];
+    assign aw_in_refuse = aw_in_crosses || s_axi_awlock ||
+        (aw_in_device && (s_axi_awlen != {`CPO_LEN_W{1'b0}}));
+    assign aw_in_key = {s_axi_awaddr[`CPO_ADDR_W-1:6], s_axi_awprot, s_axi_awcache};
+    assign aw_in_same_line = aw_in_key == aw_last_key_reg;
+
+    // Remember the line and attributes of the last write that is not refused
+    // While the intake's youngest line is valid, the last such write allocated it or merged into
+    // it, so this compare gives the intake's line test for a burst's first beat.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            aw_last_key_reg <= {KEY_W{1'b0}};
+        end else if (s_axi_awvalid && s_axi_awready && !aw_in_refuse) begin
+            aw_last_key_reg <= aw_in_key;
+        end
+    end
+
     // Tag each write and read with the discard state it was taken in
     cpo_axi_slice #(
         .WIDTH(AW_W)
@@ -159,6 +197,9 @@ module cpo_gate #(
         .s_data({
             gate_discard,
             discard_parity_reg,
+            aw_in_refuse,
+            aw_in_device,
+            aw_in_same_line,
             s_axi_awid,
             s_axi_awaddr,
             s_axi_awlen,
@@ -256,8 +297,12 @@ module cpo_gate #(
 
     wire aw_taken_discarding;
     wire aw_taken_parity;
+    wire aw_refuse;
+    wire aw_device;
+    wire aw_same_line;
 
-    assign {aw_taken_discarding, aw_taken_parity} = aw_data[AW_W-1:A_W];
+    assign {aw_taken_discarding, aw_taken_parity, aw_refuse, aw_device, aw_same_line} =
+        aw_data[AW_W-1:A_W];
     assign {aw_id, aw_addr, aw_len, aw_size, aw_burst, aw_lock, aw_cache, aw_prot} =
         aw_data[A_W-1:0];
     assign {w_wdata, w_wstrb, w_wlast} = w_data;
@@ -270,6 +315,7 @@ module cpo_gate #(
     reg [LINES-1:0] line_open_reg;
     reg [`CPO_TAG_W-1:0] line_tag_reg[0:LINES-1];
     reg discard_seen_reg;
+    reg full_reg;
     wire [PTR_W-1:0] ack_ptr;
     wire [PTR_W-1:0] open_count;
     wire [PTR_W-1:0] used_count;
@@ -278,6 +324,9 @@ module cpo_gate #(
     wire [LINES*`CPO_TAG_W-1:0] line_tag_flat;
     wire lines_clear;
     wire full;
+    wire almost_full;
+    wire committed_full;
+    wire full_next;
     wire commit_now;
     wire discard_now;
     wire alloc;
@@ -296,7 +345,9 @@ module cpo_gate #(
     assign open_count = tail_reg - commit_reg;
     assign used_count = tail_reg - head_reg;
     assign lines_clear = (ack_ptr == tail_reg) && !(|line_valid_reg);
-    assign full = used_count == LINE_COUNT;
+    assign almost_full = used_count == LAST_LINE_COUNT;
+    assign committed_full = (commit_reg - head_reg) == LINE_COUNT;
+    assign full = full_reg;
     assign commit_now = epoch_commit && !gate_discard;
     assign discard_now = gate_discard && !discard_seen_reg;
     assign acked_count = ack_ptr - head_reg;
@@ -330,6 +381,20 @@ module cpo_gate #(
             end else if (alloc) begin
                 tail_reg <= tail_reg + 1'b1;
             end
+        end
+    end
+
+    // Follow the pointer moves into a registered full flag
+    // The intake's acceptance reads the flag, which loads wide registers, so it comes from a flop
+    // instead of a subtract of the pointers. No line is allocated while the ring is full.
+    assign full_next = !free_go &&
+        (discard_now ? committed_full : (full_reg || (almost_full && alloc)));
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            full_reg <= 1'b0;
+        end else begin
+            full_reg <= full_next;
         end
     end
 
@@ -475,9 +540,11 @@ module cpo_gate #(
         .aw_len(aw_len),
         .aw_size(aw_size),
         .aw_burst(aw_burst),
-        .aw_lock(aw_lock),
         .aw_cache(aw_cache),
         .aw_prot(aw_prot),
+        .aw_refuse(aw_refuse),
+        .aw_device(aw_device),
+        .aw_same_line(aw_same_line),
         .w_valid(w_valid),
         .w_ready(intake_w_ready),
         .w_data(w_wdata),

@@ -13,12 +13,17 @@ module cpo_gate_intake #(
     output wire aw_ready,
     input wire [`CPO_FID_W-1:0] aw_id,
     input wire [`CPO_ADDR_W-1:0] aw_addr,
+    // A wrap burst stays inside one line, so only the low bits of its length matter
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [`CPO_LEN_W-1:0] aw_len,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [`CPO_SIZE_W-1:0] aw_size,
     input wire [`CPO_BURST_W-1:0] aw_burst,
-    input wire aw_lock,
     input wire [`CPO_CACHE_W-1:0] aw_cache,
     input wire [`CPO_PROT_W-1:0] aw_prot,
+    input wire aw_refuse,
+    input wire aw_device,
+    input wire aw_same_line,
     input wire w_valid,
     output wire w_ready,
     input wire [`CPO_DATA_W-1:0] w_data,
@@ -63,22 +68,6 @@ module cpo_gate_intake #(
     localparam B_LEVEL_W = $clog2(B_DEPTH + 1);
     localparam [B_LEVEL_W-1:0] B_LAST_FREE = B_DEPTH - 1;
 
-    // Classify the burst
-    wire crosses;
-    wire device;
-    wire refuse;
-
-    cpo_gate_span u_span (
-        .offset(aw_addr[5:0]),
-        .len(aw_len),
-        .size(aw_size),
-        .burst(aw_burst),
-        .crosses(crosses)
-    );
-
-    assign device = !aw_cache[`CPO_CACHE_MODIFIABLE];
-    assign refuse = crosses || aw_lock || (device && (aw_len != {`CPO_LEN_W{1'b0}}));
-
     // Track the beat address within the line
     reg first_beat_reg;
     reg [5:0] offset_reg;
@@ -104,19 +93,17 @@ module cpo_gate_intake #(
     end
 
     // Remember the youngest line
+    // A first beat takes its line test from the flag that came with the burst, and a later beat
+    // that is stored always has the youngest line's address and attributes.
     reg youngest_valid_reg;
     reg youngest_device_reg;
-    reg [`CPO_TAG_W-1:0] youngest_tag_reg;
-    reg [`CPO_PROT_W-1:0] youngest_prot_reg;
-    reg [`CPO_CACHE_W-1:0] youngest_cache_reg;
     reg [IDX_W-1:0] youngest_index_reg;
     wire [`CPO_TAG_W-1:0] beat_tag;
     wire merge;
 
     assign beat_tag = aw_addr[`CPO_ADDR_W-1:6];
-    assign merge = youngest_valid_reg && !youngest_device_reg && !device && !commit_now &&
-        (youngest_tag_reg == beat_tag) && (youngest_prot_reg == aw_prot) &&
-        (youngest_cache_reg == aw_cache);
+    assign merge = youngest_valid_reg && !youngest_device_reg && !aw_device && !commit_now &&
+        (aw_same_line || !first_beat_reg);
 
     // Merge or allocate
     reg i2_valid_reg;
@@ -140,15 +127,15 @@ module cpo_gate_intake #(
     // A last beat needs a response slot, counting the one the array stage may take
     assign b_room = !w_last || (b_last_pending ? (b_level < B_LAST_FREE) : b_push_ready);
     assign b_last_pending = i2_valid_reg && i2_last_reg;
-    assign store = !aw_drop && !refuse;
+    assign store = !aw_drop && !aw_refuse;
     assign beat_go = enable && aw_valid && w_valid && !discard_now && b_room &&
         (!store || merge || !full);
     assign alloc = beat_go && store && !merge;
     assign alloc_tag = beat_tag;
-    assign alloc_device = device;
+    assign alloc_device = aw_device;
     assign w_ready = beat_go;
     assign aw_ready = beat_go && w_last;
-    assign prot_error = beat_go && w_last && refuse;
+    assign prot_error = beat_go && w_last && aw_refuse;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -162,19 +149,13 @@ module cpo_gate_intake #(
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            youngest_valid_reg <= 1'b0;
+            youngest_valid_reg  <= 1'b0;
             youngest_device_reg <= 1'b0;
-            youngest_tag_reg <= {`CPO_TAG_W{1'b0}};
-            youngest_prot_reg <= {`CPO_PROT_W{1'b0}};
-            youngest_cache_reg <= {`CPO_CACHE_W{1'b0}};
-            youngest_index_reg <= {IDX_W{1'b0}};
+            youngest_index_reg  <= {IDX_W{1'b0}};
         end else if (alloc) begin
-            youngest_valid_reg <= 1'b1;
-            youngest_device_reg <= device;
-            youngest_tag_reg <= beat_tag;
-            youngest_prot_reg <= aw_prot;
-            youngest_cache_reg <= aw_cache;
-            youngest_index_reg <= tail_index;
+            youngest_valid_reg  <= 1'b1;
+            youngest_device_reg <= aw_device;
+            youngest_index_reg  <= tail_index;
         end else if (commit_now || discard_now) begin
             youngest_valid_reg <= 1'b0;
         end
@@ -201,9 +182,9 @@ module cpo_gate_intake #(
             i2_data_reg <= w_data;
             i2_strb_reg <= w_strb;
             i2_id_reg <= aw_id;
-            i2_resp_reg <= refuse ? `CPO_RESP_SLVERR : `CPO_RESP_OKAY;
+            i2_resp_reg <= aw_refuse ? `CPO_RESP_SLVERR : `CPO_RESP_OKAY;
             i2_attr_reg <= {
-                beat_tag, aw_prot, aw_cache, device, aw_addr[5:0], aw_size, aw_burst, aw_id
+                beat_tag, aw_prot, aw_cache, aw_device, aw_addr[5:0], aw_size, aw_burst, aw_id
             };
         end
     end

@@ -24,12 +24,18 @@ module cpo_gate_intake_sva #(
     input logic b_ready,
     input logic aw_valid,
     input logic aw_ready,
+    input logic [`CPO_ADDR_W-1:0] aw_addr,
+    input logic [`CPO_PROT_W-1:0] aw_prot,
+    input logic [`CPO_CACHE_W-1:0] aw_cache,
+    input logic aw_device,
+    input logic aw_same_line,
     input logic w_valid,
     input logic w_ready,
     input logic w_last
 );
 
     localparam int B_DEPTH = 8;
+    localparam int KEY_W = `CPO_TAG_W + `CPO_PROT_W + `CPO_CACHE_W;
 
     default clocking cb @(posedge clk);
     endclocking
@@ -63,6 +69,31 @@ module cpo_gate_intake_sva #(
     a_b_held :
     assert property (b_valid && !b_ready |=> b_valid);
 
+    // Keep the youngest line's address and attributes apart from the RTL
+    logic [KEY_W-1:0] aw_key;
+    logic [KEY_W-1:0] youngest_key;
+
+    assign aw_key = {aw_addr[`CPO_ADDR_W-1:6], aw_prot, aw_cache};
+
+    always @(posedge clk) begin
+        if (alloc) begin
+            youngest_key <= aw_key;
+        end
+    end
+
+    // Check the flags that come with the burst
+    a_same_line_flag :
+    assert property (aw_valid && first_beat_reg && youngest_valid_reg |->
+        aw_same_line == (aw_key == youngest_key));
+
+    a_device_flag :
+    assert property (aw_valid |-> aw_device == !aw_cache[`CPO_CACHE_MODIFIABLE]);
+
+    // Check a later beat that is stored has the youngest line's address and attributes
+    a_later_beat_line :
+    assert property (beat_go && store && !first_beat_reg && youngest_valid_reg |->
+        aw_key == youngest_key);
+
     c_merge :
     cover property (beat_go && merge);
     c_full_stall :
@@ -92,6 +123,11 @@ bind cpo_gate_intake cpo_gate_intake_sva #(
     .b_ready(b_ready),
     .aw_valid(aw_valid),
     .aw_ready(aw_ready),
+    .aw_addr(aw_addr),
+    .aw_prot(aw_prot),
+    .aw_cache(aw_cache),
+    .aw_device(aw_device),
+    .aw_same_line(aw_same_line),
     .w_valid(w_valid),
     .w_ready(w_ready),
     .w_last(w_last)

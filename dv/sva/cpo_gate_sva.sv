@@ -9,6 +9,12 @@ module cpo_gate_sva #(
     input logic rst_n,
 
     // Pair side
+    input logic [`CPO_ADDR_W-1:0] s_axi_awaddr,
+    input logic [`CPO_LEN_W-1:0] s_axi_awlen,
+    input logic [`CPO_SIZE_W-1:0] s_axi_awsize,
+    input logic [`CPO_BURST_W-1:0] s_axi_awburst,
+    input logic s_axi_awlock,
+    input logic [`CPO_CACHE_W-1:0] s_axi_awcache,
     input logic s_axi_awvalid,
     input logic s_axi_awready,
     input logic s_axi_wvalid,
@@ -77,7 +83,8 @@ module cpo_gate_sva #(
     input logic free_go,
     input logic [LINES-1:0] fwd_held_lines,
     input logic [LINES-1:0] read_held_lines,
-    input logic ar_in_crosses
+    input logic ar_in_crosses,
+    input logic aw_in_refuse
 );
 
     localparam int IDX_W = $clog2(LINES);
@@ -286,6 +293,35 @@ module cpo_gate_sva #(
     a_no_commit_in_discard :
     assert property (!(epoch_commit && gate_discard));
 
+    // Check the refusal flag that a write carries, by the AXI burst rules
+    function automatic logic spec_refuse(input logic [5:0] offset, input logic [7:0] len,
+                                         input logic [2:0] size, input logic [1:0] burst,
+                                         input logic lock, input logic device);
+        int bytes;
+        int total;
+        int start;
+        int reach;
+        bytes = 1 << size;
+        total = (int'(len) + 1) * bytes;
+        start = int'(offset) / bytes * bytes;
+        case (burst)
+            `CPO_BURST_FIXED: reach = start + bytes;
+            `CPO_BURST_WRAP: reach = total;
+            default: reach = start + total;
+        endcase
+        return reach > `CPO_LINE_BYTES || lock || (device && len != 8'd0);
+    endfunction
+
+    a_aw_refuse_flag :
+    assert property (s_axi_awvalid && s_axi_awready |-> aw_in_refuse == spec_refuse(
+        s_axi_awaddr[5:0],
+        s_axi_awlen,
+        s_axi_awsize,
+        s_axi_awburst,
+        s_axi_awlock,
+        !s_axi_awcache[`CPO_CACHE_MODIFIABLE]
+    ));
+
     a_empty_means_no_line :
     assert property (gate_empty |-> $past(ack_ptr == tail_reg && line_valid_reg == '0));
 
@@ -311,6 +347,12 @@ bind cpo_gate cpo_gate_sva #(
 ) u_gate_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .s_axi_awaddr(s_axi_awaddr),
+    .s_axi_awlen(s_axi_awlen),
+    .s_axi_awsize(s_axi_awsize),
+    .s_axi_awburst(s_axi_awburst),
+    .s_axi_awlock(s_axi_awlock),
+    .s_axi_awcache(s_axi_awcache),
     .s_axi_awvalid(s_axi_awvalid),
     .s_axi_awready(s_axi_awready),
     .s_axi_wvalid(s_axi_wvalid),
@@ -375,5 +417,6 @@ bind cpo_gate cpo_gate_sva #(
     .free_go(free_go),
     .fwd_held_lines(fwd_held_lines),
     .read_held_lines(read_held_lines),
-    .ar_in_crosses(ar_in_crosses)
+    .ar_in_crosses(ar_in_crosses),
+    .aw_in_refuse(aw_in_refuse)
 );
