@@ -150,6 +150,7 @@ module cpo_gate #(
     wire ar_ready;
     wire [A_W-1:0] ar_data;
     wire [1:0] ar_state;
+    wire ar_crosses;
 
     // Classify each write before its slice
     // The intake's acceptance loads this slice, so the refusal, device and line tests ride in the
@@ -259,8 +260,9 @@ module cpo_gate #(
     end
     assign s_axi_arready = ar_in_ready && ar_open;
 
+    // Carry the line-crossing test with the read, as for writes
     cpo_axi_slice #(
-        .WIDTH(A_W + 2)
+        .WIDTH(A_W + 3)
     ) u_ar_slice (
         .clk(clk),
         .rst_n(rst_n),
@@ -269,6 +271,7 @@ module cpo_gate #(
         .s_data({
             gate_discard,
             discard_parity_reg,
+            ar_in_crosses,
             s_axi_arid,
             s_axi_araddr,
             s_axi_arlen,
@@ -280,7 +283,7 @@ module cpo_gate #(
         }),
         .m_valid(ar_valid),
         .m_ready(ar_ready),
-        .m_data({ar_state, ar_data})
+        .m_data({ar_state, ar_crosses, ar_data})
     );
 
     wire [`CPO_FID_W-1:0] aw_id;
@@ -313,6 +316,7 @@ module cpo_gate #(
     reg [PTR_W-1:0] tail_reg;
     reg [LINES-1:0] line_valid_reg;
     reg [LINES-1:0] line_open_reg;
+    reg [LINES-1:0] line_unacked_reg;
     reg [`CPO_TAG_W-1:0] line_tag_reg[0:LINES-1];
     reg discard_seen_reg;
     reg full_reg;
@@ -334,9 +338,9 @@ module cpo_gate #(
     wire [`CPO_TAG_W-1:0] alloc_tag;
     wire free_go;
     wire [LINES-1:0] fwd_held_lines;
-    wire [LINES-1:0] read_held_lines;
-    wire [PTR_W-1:0] acked_count;
-    wire [LINES-1:0] held_lines;
+    wire read_held_issue;
+    wire [LINES-1:0] read_held_map;
+    wire head_held;
     wire [LINES-1:0] line_live;
     wire drain_b;
 
@@ -350,12 +354,13 @@ module cpo_gate #(
     assign full = full_reg;
     assign commit_now = epoch_commit && !gate_discard;
     assign discard_now = gate_discard && !discard_seen_reg;
-    assign acked_count = ack_ptr - head_reg;
-    assign held_lines = fwd_held_lines | read_held_lines;
     assign drain_b = m_axi_bvalid && m_axi_bready && !pass_reg;
 
     // Free the oldest line in the cycle its B arrives, unless a read still needs it
-    assign free_go = ((head_reg != ack_ptr) || drain_b) && !held_lines[head_index];
+    // The head line's bits are looked up in the registered maps first, so the read issue,
+    // which waits on the fabric's ARREADY, joins only at the last gate.
+    assign head_held = fwd_held_lines[head_index] || (read_held_issue && read_held_map[head_index]);
+    assign free_go = ((head_reg != ack_ptr) || drain_b) && !head_held;
 
     // Move the epoch pointers
     always @(posedge clk) begin
@@ -413,24 +418,27 @@ module cpo_gate #(
         end
     end
 
-    // Track valid, open and tag per line
+    // Track valid, open, unacknowledged and tag per line
+    // A line waits for its B from allocation until the drain's response pointer passes it. The
+    // flag replaces a compare of the line against the pointers, so the reads see it from a flop.
     genvar line;
     generate
         for (line = 0; line < LINES; line = line + 1) begin : g_line
             localparam [IDX_W-1:0] LINE_INDEX = line;
             wire take = alloc && tail_onehot_reg[line];
-            wire [IDX_W-1:0] from_head = LINE_INDEX - head_index;
-            wire acked = {1'b0, from_head} < acked_count;
             wire release_line = free_go && (head_index == LINE_INDEX);
+            wire ack_line = drain_b && (ack_ptr[IDX_W-1:0] == LINE_INDEX);
 
             always @(posedge clk) begin
                 if (!rst_n) begin
                     line_valid_reg[line] <= 1'b0;
-                    line_open_reg[line]  <= 1'b0;
+                    line_open_reg[line] <= 1'b0;
+                    line_unacked_reg[line] <= 1'b0;
                 end else begin
                     if (take) begin
                         line_valid_reg[line] <= 1'b1;
-                    end else if (release_line || (acked && !held_lines[line]) ||
+                    end else if (release_line ||
+                                 (!line_unacked_reg[line] && !fwd_held_lines[line]) ||
                                  (discard_now && line_open_reg[line])) begin
                         line_valid_reg[line] <= 1'b0;
                     end
@@ -438,6 +446,11 @@ module cpo_gate #(
                         line_open_reg[line] <= 1'b1;
                     end else if (commit_now || discard_now) begin
                         line_open_reg[line] <= 1'b0;
+                    end
+                    if (take) begin
+                        line_unacked_reg[line] <= 1'b1;
+                    end else if (ack_line) begin
+                        line_unacked_reg[line] <= 1'b0;
                     end
                 end
             end
@@ -449,7 +462,7 @@ module cpo_gate #(
             end
 
             assign line_tag_flat[line*`CPO_TAG_W+:`CPO_TAG_W] = line_tag_reg[line];
-            assign line_live[line] = line_valid_reg[line] && !acked;
+            assign line_live[line] = line_valid_reg[line] && line_unacked_reg[line];
         end
     endgenerate
 
@@ -774,12 +787,14 @@ module cpo_gate #(
         .ar_ready(ar_ready),
         .ar_data(ar_data),
         .ar_state(ar_state),
+        .ar_crosses(ar_crosses),
         .lock_active(lock_active),
         .pipe_mode(lock_active || !pass_reg),
         .line_tag(line_tag_flat),
         .line_valid(line_valid_reg),
         .line_live(line_live),
-        .held_lines(read_held_lines),
+        .held_issue(read_held_issue),
+        .held_map(read_held_map),
         .job_free(job_free),
         .job_alloc(job_alloc),
         .job_id(job_id),

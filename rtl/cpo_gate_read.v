@@ -13,6 +13,7 @@ module cpo_gate_read #(
     output wire ar_ready,
     input wire [`CPO_AXI_A_W+`CPO_FID_W-`CPO_ID_W-1:0] ar_data,
     input wire [1:0] ar_state,
+    input wire ar_crosses,
 
     // Mode and lines
     input wire lock_active,
@@ -20,7 +21,8 @@ module cpo_gate_read #(
     input wire [LINES*`CPO_TAG_W-1:0] line_tag,
     input wire [LINES-1:0] line_valid,
     input wire [LINES-1:0] line_live,
-    output wire [LINES-1:0] held_lines,
+    output wire held_issue,
+    output wire [LINES-1:0] held_map,
 
     // Forwarding jobs
     input wire job_free,
@@ -74,46 +76,35 @@ module cpo_gate_read #(
     localparam [1:0] SEL_SLOT = 2'd2;
 
     // Unpack the request
-    wire [`CPO_ADDR_W-1:0] ar_addr;
     wire [`CPO_LEN_W-1:0] ar_len;
-    wire [`CPO_SIZE_W-1:0] ar_size;
-    wire [`CPO_BURST_W-1:0] ar_burst;
     wire ar_device;
     wire [`CPO_TAG_W-1:0] ar_tag;
 
-    assign ar_addr = ar_data[A_ADDR_LSB+:`CPO_ADDR_W];
     assign ar_len = ar_data[A_LEN_LSB+:`CPO_LEN_W];
-    assign ar_size = ar_data[A_SIZE_LSB+:`CPO_SIZE_W];
-    assign ar_burst = ar_data[A_BURST_LSB+:`CPO_BURST_W];
     assign ar_device = !ar_data[A_CACHE_LSB+`CPO_CACHE_MODIFIABLE];
-    assign ar_tag = ar_addr[`CPO_ADDR_W-1:6];
+    assign ar_tag = ar_data[A_ADDR_LSB+6+:`CPO_TAG_W];
 
     // Classify against the line
-    wire crosses;
+    // The line-crossing test was made before the read's slice, because the read's acceptance
+    // loads that slice.
     wire refuse;
     wire wait_pass;
 
-    cpo_gate_span u_span (
-        .offset(ar_addr[5:0]),
-        .len(ar_len),
-        .size(ar_size),
-        .burst(ar_burst),
-        .crosses(crosses)
-    );
-
     assign refuse = lock_active &&
-        (crosses || ar_data[A_LOCK] || (ar_device && (ar_len != {`CPO_LEN_W{1'b0}})));
+        (ar_crosses || ar_data[A_LOCK] || (ar_device && (ar_len != {`CPO_LEN_W{1'b0}})));
 
     // After an exit an exclusive or multi-line read waits for the pass-through
-    assign wait_pass = !lock_active && (crosses || ar_data[A_LOCK]);
+    assign wait_pass = !lock_active && (ar_crosses || ar_data[A_LOCK]);
 
     // Compare with every line whose B is still out
+    reg [LINES-1:0] tag_hit;
     reg [LINES-1:0] match_now;
     integer line;
 
     always @(*) begin
         for (line = 0; line < LINES; line = line + 1) begin
-            match_now[line] = line_live[line] && (line_tag[line*`CPO_TAG_W+:`CPO_TAG_W] == ar_tag);
+            tag_hit[line]   = line_valid[line] && (line_tag[line*`CPO_TAG_W+:`CPO_TAG_W] == ar_tag);
+            match_now[line] = tag_hit[line] && line_live[line];
         end
     end
 
@@ -123,9 +114,13 @@ module cpo_gate_read #(
     reg r2_device_reg;
     reg [A_W-1:0] r2_data_reg;
     reg [1:0] r2_state_reg;
-    reg [LINES-1:0] r2_map_reg;
+    reg [LINES-1:0] r2_map_a_reg;
+    reg [LINES-1:0] r2_map_b_reg;
+    reg r2_map_b_sel_reg;
+    reg r2_any_reg;
     reg hold_reg;
     reg [1:0] sel_reg;
+    wire [LINES-1:0] r2_map_held;
     wire [LINES-1:0] r2_map;
     wire r2_match;
     wire r2_want;
@@ -135,9 +130,18 @@ module cpo_gate_read #(
     wire [1:0] sel;
     wire ar_issue;
 
-    assign r2_map = r2_map_reg & line_valid;
+    // Drop matched lines whose B is back
+    // The fabric then holds their bytes. Only lines whose B is still out pass to a job, so the
+    // gate drops every line with its B back at once, without waiting on this stage's issue.
+    assign r2_map_held = r2_map_b_sel_reg ? r2_map_b_reg : r2_map_a_reg;
+    assign r2_map = r2_map_held & line_live;
     assign r2_match = |r2_map;
-    assign r2_want = r2_valid_reg && !r2_refuse_reg && !r2_device_reg && (!r2_match || job_free);
+
+    // Wait for a free job by a registered flag, which still counts the lines freed at the last
+    // edge, and on a new read every valid line of its address, with its B back or not. The wait
+    // then does not run from the line state into the stage's wide loads. It can only last one
+    // cycle longer, and a job is still allocated by the exact match.
+    assign r2_want = r2_valid_reg && !r2_refuse_reg && !r2_device_reg && (!r2_any_reg || job_free);
     assign answer_load = r2_valid_reg && r2_refuse_reg && !answer_busy;
     assign slot_load = r2_valid_reg && r2_device_reg && slot_free;
     assign r2_done = answer_load || slot_load || (ar_issue && (sel == SEL_PIPE));
@@ -150,17 +154,36 @@ module cpo_gate_read #(
             r2_valid_reg  <= 1'b0;
             r2_refuse_reg <= 1'b0;
             r2_device_reg <= 1'b0;
-            r2_map_reg    <= {LINES{1'b0}};
+            r2_map_b_sel_reg <= 1'b0;
+            r2_any_reg    <= 1'b0;
         end else if (r2_take) begin
             r2_valid_reg  <= 1'b1;
             r2_refuse_reg <= refuse;
             r2_device_reg <= ar_device && !refuse;
-            r2_map_reg    <= match_now;
+            r2_map_b_sel_reg <= !r2_map_b_sel_reg;
+            r2_any_reg    <= |tag_hit;
         end else begin
             if (r2_done) begin
                 r2_valid_reg <= 1'b0;
             end
-            r2_map_reg <= r2_map;
+            r2_any_reg <= r2_match;
+        end
+    end
+
+    // Keep the stage's line map in two registers that take turns
+    // The one not in use loads the match of the read at the slice in every cycle and the one in
+    // use drops freed lines, so neither waits on the late decision to take a read, which only
+    // flips the select.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            r2_map_a_reg <= {LINES{1'b0}};
+            r2_map_b_reg <= {LINES{1'b0}};
+        end else if (r2_map_b_sel_reg) begin
+            r2_map_a_reg <= match_now;
+            r2_map_b_reg <= r2_map;
+        end else begin
+            r2_map_a_reg <= r2_map;
+            r2_map_b_reg <= match_now;
         end
     end
 
@@ -173,9 +196,11 @@ module cpo_gate_read #(
 
     assign ar_ready = r2_take || (ar_issue && (sel == SEL_BYPASS));
 
-    // Keep the matched lines in the cycle the AR goes out, when they pass to the new job. A line
-    // freed earlier has its B back before the AR leaves, so it drops out of the match instead.
-    assign held_lines = (ar_issue && (sel == SEL_PIPE)) ? r2_map_reg : {LINES{1'b0}};
+    // Keep the matched lines from being freed in the cycle the AR goes out, when they pass to the
+    // new job. The issue and the map leave apart, so the parent can look up the head line in the
+    // map before the late issue decision joins it.
+    assign held_issue = ar_issue && (sel == SEL_PIPE);
+    assign held_map = r2_map_held;
 
     assign job_alloc = ar_issue && (sel == SEL_PIPE) && r2_match;
     assign job_id = r2_data_reg[A_ID_LSB+:`CPO_FID_W];

@@ -9,6 +9,7 @@ module cpo_gate_read_sva #(
     input logic rst_n,
     input logic r2_valid_reg,
     input logic r2_match,
+    input logic r2_any_reg,
     input logic [LINES-1:0] r2_map,
     input logic [LINES-1:0] line_valid,
     input logic job_alloc,
@@ -38,6 +39,9 @@ module cpo_gate_read_sva #(
     // Check the match only names valid lines
     a_map_valid :
     assert property ((r2_map & ~line_valid) == '0);
+
+    a_any_covers_match :
+    assert property (r2_match |-> r2_any_reg);
 
     a_job_free :
     assert property (job_alloc |-> job_free && r2_match);
@@ -69,6 +73,7 @@ bind cpo_gate_read cpo_gate_read_sva #(
     .rst_n(rst_n),
     .r2_valid_reg(r2_valid_reg),
     .r2_match(r2_match),
+    .r2_any_reg(r2_any_reg),
     .r2_map(r2_map),
     .line_valid(line_valid),
     .job_alloc(job_alloc),

@@ -79,6 +79,7 @@ module cpo_gate_sva #(
     input logic [$clog2(LINES):0] ack_ptr,
     input logic [LINES-1:0] line_valid_reg,
     input logic [LINES-1:0] line_open_reg,
+    input logic [LINES-1:0] line_unacked_reg,
     input logic full,
     input logic free_go,
     input logic [LINES-1:0] fwd_held_lines,
@@ -191,6 +192,10 @@ module cpo_gate_sva #(
 
         a_open_in_epoch :
         assert property (line_open_reg[line] == ({1'b0, from_commit} < open_count));
+
+        a_unacked_by_pointers :
+        assert property (line_valid_reg[line] |->
+            line_unacked_reg[line] == ({1'b0, from_head} >= to_ack));
     end
 
     // Check a line is freed only after its response and once no read needs it
@@ -413,10 +418,11 @@ bind cpo_gate cpo_gate_sva #(
     .ack_ptr(ack_ptr),
     .line_valid_reg(line_valid_reg),
     .line_open_reg(line_open_reg),
+    .line_unacked_reg(line_unacked_reg),
     .full(full),
     .free_go(free_go),
     .fwd_held_lines(fwd_held_lines),
-    .read_held_lines(read_held_lines),
+    .read_held_lines(read_held_issue ? read_held_map : '0),
     .ar_in_crosses(ar_in_crosses),
     .aw_in_refuse(aw_in_refuse)
 );
