@@ -827,7 +827,33 @@ module cpo_gate #(
         .m_axi_arready(m_axi_arready)
     );
 
+    // Sample the log's room at the boundary
+    // The room comes late through the log's own logic, so the slot acts on it a cycle late. Room
+    // only shrinks once a device read that this gate issued reaches the log, and the slot holds
+    // its next read at least skew + 4 cycles in lock.
+    reg log_room_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            log_room_reg <= 1'b0;
+        end else begin
+            log_room_reg <= log_room;
+        end
+    end
+
     // Hold device reads behind older writes
+    // The slot sees the writes a cycle late, so its release does not run from the line pointers
+    // and the intake into the read pipeline's wide loads. The lag can only let a younger write
+    // pass, because every older write was already in the gate in the cycle before.
+    reg writes_clear_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            writes_clear_reg <= 1'b0;
+        end else begin
+            writes_clear_reg <= lines_clear && !intake_busy;
+        end
+    end
 
     cpo_gate_dev u_dev (
         .clk(clk),
@@ -841,8 +867,8 @@ module cpo_gate #(
         .cfg_skew(cfg_skew),
         .gate_discard(gate_discard),
         .discard_parity(discard_parity_reg),
-        .log_room(log_room),
-        .writes_clear(lines_clear && !intake_busy),
+        .log_room(log_room_reg),
+        .writes_clear(writes_clear_reg),
         .ar_valid(slot_ar_valid),
         .ar_data(slot_ar_data),
         .ar_ready(slot_ar_ready),

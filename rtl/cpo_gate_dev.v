@@ -47,11 +47,13 @@ module cpo_gate_dev (
     reg discarding_reg;
     reg parity_reg;
     reg presented_reg;
+    wire discarded;
     wire overtaken;
     wire release_ok;
 
     // Find a read that was taken before or during a discard
-    assign overtaken = discarding_reg || (parity_reg != discard_parity) || gate_discard;
+    assign discarded = discarding_reg || (parity_reg != discard_parity);
+    assign overtaken = discarded || gate_discard;
 
     // Hold until the comparator could have flagged the request
     assign release_ok = valid_reg && (hold_reg == {HOLD_W{1'b0}}) && log_room && writes_clear &&
@@ -62,7 +64,10 @@ module cpo_gate_dev (
     assign ar_data = data_reg;
 
     // Answer a held read that a rollback overtook
-    assign answer = valid_reg && overtaken && !issue_locked && !presented_reg && !answer_busy;
+    // The answer waits for the discard's second cycle, when the parity has turned, so that it does
+    // not follow gate_discard of its own cycle into the forwarding unit's ID lookup. The read is
+    // kept from the fabric in the first cycle all the same.
+    assign answer = valid_reg && discarded && !issue_locked && !presented_reg && !answer_busy;
     assign answer_id = data_reg[A_ID_LSB+:`CPO_FID_W];
     assign answer_len = data_reg[A_LEN_LSB+:`CPO_LEN_W];
 
