@@ -157,6 +157,73 @@ module cpo_gate_fwd #(
         .level(order_level)
     );
 
+    // Keep the job at the head of the queue as a one-hot register
+    // The queue's own head is a read and a decode of its pointer before it selects one of the job
+    // maps, so a one-hot select straight from a register takes both off the pick path. An age
+    // matrix gives the next head after an allocation or a pop.
+    reg [JOBS-1:0] queued_reg;
+    reg [JOBS-1:0] older_reg[0:JOBS-1];
+    reg [JOBS-1:0] head_job_reg;
+    reg [JOBS-1:0] queued_next;
+    reg [JOBS-1:0] older_next[0:JOBS-1];
+    reg [JOBS-1:0] head_job_next;
+    reg [LINES-1:0] head_map;
+    wire [JOBS-1:0] alloc_onehot;
+    wire [JOBS-1:0] pop_onehot;
+    integer row;
+    integer column;
+
+    assign alloc_onehot = job_alloc ? ({{(JOBS - 1) {1'b0}}, 1'b1} << free_job) : {JOBS{1'b0}};
+    assign pop_onehot   = order_pop ? head_job_reg : {JOBS{1'b0}};
+
+    always @(*) begin
+        queued_next = (queued_reg & ~pop_onehot) | alloc_onehot;
+        for (row = 0; row < JOBS; row = row + 1) begin
+            for (column = 0; column < JOBS; column = column + 1) begin
+                if (alloc_onehot[column]) begin
+                    older_next[row][column] = row != column;
+                end else if (alloc_onehot[row]) begin
+                    older_next[row][column] = 1'b0;
+                end else begin
+                    older_next[row][column] = older_reg[row][column];
+                end
+            end
+        end
+        for (row = 0; row < JOBS; row = row + 1) begin
+            head_job_next[row] = queued_next[row];
+            for (column = 0; column < JOBS; column = column + 1) begin
+                if (queued_next[column] && older_next[column][row]) begin
+                    head_job_next[row] = 1'b0;
+                end
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            queued_reg   <= {JOBS{1'b0}};
+            head_job_reg <= {JOBS{1'b0}};
+            for (row = 0; row < JOBS; row = row + 1) begin
+                older_reg[row] <= {JOBS{1'b0}};
+            end
+        end else begin
+            queued_reg   <= queued_next;
+            head_job_reg <= head_job_next;
+            for (row = 0; row < JOBS; row = row + 1) begin
+                older_reg[row] <= older_next[row];
+            end
+        end
+    end
+
+    always @(*) begin
+        head_map = {LINES{1'b0}};
+        for (row = 0; row < JOBS; row = row + 1) begin
+            if (head_job_reg[row]) begin
+                head_map = head_map | job_map_reg[row];
+            end
+        end
+    end
+
     // Pick the oldest matched line, counting from the head
     reg pick_valid_reg;
     reg [IDX_W-1:0] pick_index_reg;
@@ -165,27 +232,38 @@ module cpo_gate_fwd #(
     reg [JOB_W-1:0] merge_job_reg;
     wire [LINES-1:0] order_map;
     wire [LINES-1:0] picked_line;
-    wire [LINES-1:0] at_or_after_head;
+    reg [LINES-1:0] at_or_after_head_reg;
     wire upper_any;
     wire lower_any;
     wire [IDX_W-1:0] upper_index;
     wire [IDX_W-1:0] lower_index;
 
+    // Mark the lines from the head on a cycle late
+    // The head only moves by freeing its line, which no job map holds, so the lag changes no pick.
+    // After a wrap the late mark holds only the old head line, and the search falls back to the
+    // lowest line as it would with the new mark.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            at_or_after_head_reg <= {LINES{1'b1}};
+        end else begin
+            at_or_after_head_reg <= {LINES{1'b1}} << head_index;
+        end
+    end
+
     genvar line;
     generate
         for (line = 0; line < LINES; line = line + 1) begin : g_age
-            assign at_or_after_head[line] = line >= head_index;
             assign picked_line[line] = pick_valid_reg && (pick_index_reg == line);
         end
     endgenerate
 
     // Leave out the line already picked, whose bit clears only when it is read
-    assign order_map = job_map_reg[order_job] & ~picked_line;
+    assign order_map = head_map & ~picked_line;
 
     cpo_pick_lowest #(
         .WIDTH(LINES)
     ) u_upper (
-        .flags(order_map & at_or_after_head),
+        .flags(order_map & at_or_after_head_reg),
         .any  (upper_any),
         .index(upper_index)
     );

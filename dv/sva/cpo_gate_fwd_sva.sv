@@ -2,7 +2,9 @@
 
 `include "cpo_defs.vh"
 
-module cpo_gate_fwd_sva (
+module cpo_gate_fwd_sva #(
+    parameter int LINES = `CPO_LINES
+) (
     input logic clk,
     input logic rst_n,
     input logic [`CPO_FWD_JOBS-1:0] own,
@@ -19,7 +21,14 @@ module cpo_gate_fwd_sva (
     input logic read_go,
     input logic drain_rd_en,
     input logic drain_rd_bank,
-    input logic [1:0] pick_index_low
+    input logic [1:0] pick_index_low,
+    input logic order_valid,
+    input logic [$clog2(`CPO_FWD_JOBS)-1:0] order_job,
+    input logic [`CPO_FWD_JOBS-1:0] head_job_reg,
+    input logic [LINES-1:0] order_map,
+    input logic [$clog2(LINES)-1:0] head_index,
+    input logic pick_go,
+    input logic [$clog2(LINES)-1:0] pick_next
 );
 
     default clocking cb @(posedge clk);
@@ -51,6 +60,24 @@ module cpo_gate_fwd_sva (
     a_bank_free :
     assert property (read_go && drain_rd_en |-> drain_rd_bank != pick_index_low[0]);
 
+    // Check the one-hot head names the queue's head job
+    a_head_job :
+    assert property (head_job_reg == (order_valid ? (`CPO_FWD_JOBS'(1) << order_job) : '0));
+
+    // Check each pick takes the first matched line counting from the head
+    // The RTL marks the lines from the head a cycle late, so this also checks that the lag never
+    // changes a pick.
+    function automatic int first_from_head(input logic [LINES-1:0] map,
+                                           input logic [$clog2(LINES)-1:0] head);
+        for (int step = 0; step < LINES; step++) begin
+            if (map[(int'(head) + step) % LINES]) return (int'(head) + step) % LINES;
+        end
+        return -1;
+    endfunction
+
+    a_pick_from_head :
+    assert property (pick_go |-> int'(pick_next) == first_from_head(order_map, head_index));
+
     c_all_jobs :
     cover property (&job_valid_reg);
     c_owner_waits :
@@ -60,7 +87,9 @@ module cpo_gate_fwd_sva (
 
 endmodule
 
-bind cpo_gate_fwd cpo_gate_fwd_sva u_gate_fwd_sva (
+bind cpo_gate_fwd cpo_gate_fwd_sva #(
+    .LINES(LINES)
+) u_gate_fwd_sva (
     .clk(clk),
     .rst_n(rst_n),
     .own(own),
@@ -77,5 +106,12 @@ bind cpo_gate_fwd cpo_gate_fwd_sva u_gate_fwd_sva (
     .read_go(read_go),
     .drain_rd_en(drain_rd_en),
     .drain_rd_bank(drain_rd_bank),
-    .pick_index_low(pick_index_reg[1:0])
+    .pick_index_low(pick_index_reg[1:0]),
+    .order_valid(order_valid),
+    .order_job(order_job),
+    .head_job_reg(head_job_reg),
+    .order_map(order_map),
+    .head_index(head_index),
+    .pick_go(pick_go),
+    .pick_next(upper_any ? upper_index : lower_index)
 );
