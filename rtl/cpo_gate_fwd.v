@@ -91,13 +91,19 @@ module cpo_gate_fwd #(
 
     // Count older reads of the same ID
     wire [COUNT_W-1:0] job_ahead_init;
+    wire [COUNT_W-1:0] answer_ahead_base;
     wire [COUNT_W-1:0] answer_ahead_init;
+    wire answer_issue_match;
 
     assign job_ahead_init = id_count_reg[job_id] -
         {{(COUNT_W - 1) {1'b0}}, r_last_take && (m_axi_rid == job_id)};
-    assign answer_ahead_init = id_count_reg[answer_id] +
-        {{(COUNT_W - 1) {1'b0}}, ar_issue && (ar_issue_id == answer_id)} -
+
+    // Add a read of the answer's ID that goes out in this cycle by a last select
+    // The issue comes late from the read arbiter, so it does not enter the subtract.
+    assign answer_ahead_base = id_count_reg[answer_id] -
         {{(COUNT_W - 1) {1'b0}}, r_last_take && (m_axi_rid == answer_id)};
+    assign answer_issue_match = ar_issue && (ar_issue_id == answer_id);
+    assign answer_ahead_init = answer_issue_match ? answer_ahead_base + 1'b1 : answer_ahead_base;
 
     // Job table
     reg [JOBS-1:0] job_valid_reg;
