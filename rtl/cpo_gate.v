@@ -102,7 +102,8 @@ module cpo_gate #(
     localparam ROW_W = IDX_W - 1;
     localparam BANK_LINES = LINES / 2;
     localparam A_W = `CPO_AXI_A_W + `CPO_FID_W - `CPO_ID_W;
-    localparam AW_W = A_W + 2;
+    localparam AW_W = A_W + 5;
+    localparam KEY_W = `CPO_TAG_W + `CPO_PROT_W + `CPO_CACHE_W;
     localparam WD_W = `CPO_DATA_W + `CPO_STRB_W + 1;
     localparam RD_W = `CPO_FID_W + `CPO_DATA_W + `CPO_RESP_W + 1;
     localparam ATTR_W = `CPO_TAG_W + `CPO_PROT_W + `CPO_CACHE_W + 7 + `CPO_SIZE_W + `CPO_BURST_W +
@@ -111,6 +112,8 @@ module cpo_gate #(
     localparam [COUNT_W-1:0] ROUTE_MAX = 8'd255;
     localparam [31:0] LINES_WIDE = LINES;
     localparam [PTR_W-1:0] LINE_COUNT = LINES_WIDE[PTR_W-1:0];
+    localparam [31:0] LAST_LINE_COUNT_WIDE = LINES - 1;
+    localparam [PTR_W-1:0] LAST_LINE_COUNT = LAST_LINE_COUNT_WIDE[PTR_W-1:0];
     localparam [31:0] OPEN_LIMIT_WIDE = LINES * `CPO_GATE_OPEN_LIMIT / `CPO_LINES;
     localparam [PTR_W-1:0] OPEN_LIMIT = OPEN_LIMIT_WIDE[PTR_W-1:0];
     localparam WMARK_SHIFT = 17;
@@ -147,6 +150,42 @@ module cpo_gate #(
     wire ar_ready;
     wire [A_W-1:0] ar_data;
     wire [1:0] ar_state;
+    wire ar_crosses;
+
+    // Classify each write before its slice
+    // The intake's acceptance loads this slice, so the refusal, device and line tests ride in the
+    // payload instead of being decoded from the slice's own address bits in the same cycle.
+    wire aw_in_crosses;
+    wire aw_in_device;
+    wire aw_in_refuse;
+    wire aw_in_same_line;
+    wire [KEY_W-1:0] aw_in_key;
+    reg [KEY_W-1:0] aw_last_key_reg;
+
+    cpo_gate_span u_aw_span (
+        .offset(s_axi_awaddr[5:0]),
+        .len(s_axi_awlen),
+        .size(s_axi_awsize),
+        .burst(s_axi_awburst),
+        .crosses(aw_in_crosses)
+    );
+
+    assign aw_in_device = !s_axi_awcache[`CPO_CACHE_MODIFIABLE];
+    assign aw_in_refuse = aw_in_crosses || s_axi_awlock ||
+        (aw_in_device && (s_axi_awlen != {`CPO_LEN_W{1'b0}}));
+    assign aw_in_key = {s_axi_awaddr[`CPO_ADDR_W-1:6], s_axi_awprot, s_axi_awcache};
+    assign aw_in_same_line = aw_in_key == aw_last_key_reg;
+
+    // Remember the line and attributes of the last write that is not refused
+    // While the intake's youngest line is valid, the last such write allocated it or merged into
+    // it, so this compare gives the intake's line test for a burst's first beat.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            aw_last_key_reg <= {KEY_W{1'b0}};
+        end else if (s_axi_awvalid && s_axi_awready && !aw_in_refuse) begin
+            aw_last_key_reg <= aw_in_key;
+        end
+    end
 
     // Tag each write and read with the discard state it was taken in
     cpo_axi_slice #(
@@ -159,6 +198,9 @@ module cpo_gate #(
         .s_data({
             gate_discard,
             discard_parity_reg,
+            aw_in_refuse,
+            aw_in_device,
+            aw_in_same_line,
             s_axi_awid,
             s_axi_awaddr,
             s_axi_awlen,
@@ -218,8 +260,9 @@ module cpo_gate #(
     end
     assign s_axi_arready = ar_in_ready && ar_open;
 
+    // Carry the line-crossing test with the read, as for writes
     cpo_axi_slice #(
-        .WIDTH(A_W + 2)
+        .WIDTH(A_W + 3)
     ) u_ar_slice (
         .clk(clk),
         .rst_n(rst_n),
@@ -228,6 +271,7 @@ module cpo_gate #(
         .s_data({
             gate_discard,
             discard_parity_reg,
+            ar_in_crosses,
             s_axi_arid,
             s_axi_araddr,
             s_axi_arlen,
@@ -239,7 +283,7 @@ module cpo_gate #(
         }),
         .m_valid(ar_valid),
         .m_ready(ar_ready),
-        .m_data({ar_state, ar_data})
+        .m_data({ar_state, ar_crosses, ar_data})
     );
 
     wire [`CPO_FID_W-1:0] aw_id;
@@ -256,8 +300,12 @@ module cpo_gate #(
 
     wire aw_taken_discarding;
     wire aw_taken_parity;
+    wire aw_refuse;
+    wire aw_device;
+    wire aw_same_line;
 
-    assign {aw_taken_discarding, aw_taken_parity} = aw_data[AW_W-1:A_W];
+    assign {aw_taken_discarding, aw_taken_parity, aw_refuse, aw_device, aw_same_line} =
+        aw_data[AW_W-1:A_W];
     assign {aw_id, aw_addr, aw_len, aw_size, aw_burst, aw_lock, aw_cache, aw_prot} =
         aw_data[A_W-1:0];
     assign {w_wdata, w_wstrb, w_wlast} = w_data;
@@ -268,8 +316,10 @@ module cpo_gate #(
     reg [PTR_W-1:0] tail_reg;
     reg [LINES-1:0] line_valid_reg;
     reg [LINES-1:0] line_open_reg;
+    reg [LINES-1:0] line_unacked_reg;
     reg [`CPO_TAG_W-1:0] line_tag_reg[0:LINES-1];
     reg discard_seen_reg;
+    reg full_reg;
     wire [PTR_W-1:0] ack_ptr;
     wire [PTR_W-1:0] open_count;
     wire [PTR_W-1:0] used_count;
@@ -278,6 +328,9 @@ module cpo_gate #(
     wire [LINES*`CPO_TAG_W-1:0] line_tag_flat;
     wire lines_clear;
     wire full;
+    wire almost_full;
+    wire committed_full;
+    wire full_next;
     wire commit_now;
     wire discard_now;
     wire alloc;
@@ -285,9 +338,9 @@ module cpo_gate #(
     wire [`CPO_TAG_W-1:0] alloc_tag;
     wire free_go;
     wire [LINES-1:0] fwd_held_lines;
-    wire [LINES-1:0] read_held_lines;
-    wire [PTR_W-1:0] acked_count;
-    wire [LINES-1:0] held_lines;
+    wire read_held_issue;
+    wire [LINES-1:0] read_held_map;
+    wire head_held;
     wire [LINES-1:0] line_live;
     wire drain_b;
 
@@ -296,15 +349,18 @@ module cpo_gate #(
     assign open_count = tail_reg - commit_reg;
     assign used_count = tail_reg - head_reg;
     assign lines_clear = (ack_ptr == tail_reg) && !(|line_valid_reg);
-    assign full = used_count == LINE_COUNT;
+    assign almost_full = used_count == LAST_LINE_COUNT;
+    assign committed_full = (commit_reg - head_reg) == LINE_COUNT;
+    assign full = full_reg;
     assign commit_now = epoch_commit && !gate_discard;
     assign discard_now = gate_discard && !discard_seen_reg;
-    assign acked_count = ack_ptr - head_reg;
-    assign held_lines = fwd_held_lines | read_held_lines;
     assign drain_b = m_axi_bvalid && m_axi_bready && !pass_reg;
 
     // Free the oldest line in the cycle its B arrives, unless a read still needs it
-    assign free_go = ((head_reg != ack_ptr) || drain_b) && !held_lines[head_index];
+    // The head line's bits are looked up in the registered maps first, so the read issue,
+    // which waits on the fabric's ARREADY, joins only at the last gate.
+    assign head_held = fwd_held_lines[head_index] || (read_held_issue && read_held_map[head_index]);
+    assign free_go = ((head_reg != ack_ptr) || drain_b) && !head_held;
 
     // Move the epoch pointers
     always @(posedge clk) begin
@@ -333,6 +389,20 @@ module cpo_gate #(
         end
     end
 
+    // Follow the pointer moves into a registered full flag
+    // The intake's acceptance reads the flag, which loads wide registers, so it comes from a flop
+    // instead of a subtract of the pointers. No line is allocated while the ring is full.
+    assign full_next = !free_go &&
+        (discard_now ? committed_full : (full_reg || (almost_full && alloc)));
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            full_reg <= 1'b0;
+        end else begin
+            full_reg <= full_next;
+        end
+    end
+
     // Keep the tail as a one-hot word too
     // Allocation writes the tag of the line that this word selects, so no index decode sits
     // between the merge decision and the 256 tag registers.
@@ -348,24 +418,27 @@ module cpo_gate #(
         end
     end
 
-    // Track valid, open and tag per line
+    // Track valid, open, unacknowledged and tag per line
+    // A line waits for its B from allocation until the drain's response pointer passes it. The
+    // flag replaces a compare of the line against the pointers, so the reads see it from a flop.
     genvar line;
     generate
         for (line = 0; line < LINES; line = line + 1) begin : g_line
             localparam [IDX_W-1:0] LINE_INDEX = line;
             wire take = alloc && tail_onehot_reg[line];
-            wire [IDX_W-1:0] from_head = LINE_INDEX - head_index;
-            wire acked = {1'b0, from_head} < acked_count;
             wire release_line = free_go && (head_index == LINE_INDEX);
+            wire ack_line = drain_b && (ack_ptr[IDX_W-1:0] == LINE_INDEX);
 
             always @(posedge clk) begin
                 if (!rst_n) begin
                     line_valid_reg[line] <= 1'b0;
-                    line_open_reg[line]  <= 1'b0;
+                    line_open_reg[line] <= 1'b0;
+                    line_unacked_reg[line] <= 1'b0;
                 end else begin
                     if (take) begin
                         line_valid_reg[line] <= 1'b1;
-                    end else if (release_line || (acked && !held_lines[line]) ||
+                    end else if (release_line ||
+                                 (!line_unacked_reg[line] && !fwd_held_lines[line]) ||
                                  (discard_now && line_open_reg[line])) begin
                         line_valid_reg[line] <= 1'b0;
                     end
@@ -373,6 +446,11 @@ module cpo_gate #(
                         line_open_reg[line] <= 1'b1;
                     end else if (commit_now || discard_now) begin
                         line_open_reg[line] <= 1'b0;
+                    end
+                    if (take) begin
+                        line_unacked_reg[line] <= 1'b1;
+                    end else if (ack_line) begin
+                        line_unacked_reg[line] <= 1'b0;
                     end
                 end
             end
@@ -384,7 +462,7 @@ module cpo_gate #(
             end
 
             assign line_tag_flat[line*`CPO_TAG_W+:`CPO_TAG_W] = line_tag_reg[line];
-            assign line_live[line] = line_valid_reg[line] && !acked;
+            assign line_live[line] = line_valid_reg[line] && line_unacked_reg[line];
         end
     endgenerate
 
@@ -475,9 +553,11 @@ module cpo_gate #(
         .aw_len(aw_len),
         .aw_size(aw_size),
         .aw_burst(aw_burst),
-        .aw_lock(aw_lock),
         .aw_cache(aw_cache),
         .aw_prot(aw_prot),
+        .aw_refuse(aw_refuse),
+        .aw_device(aw_device),
+        .aw_same_line(aw_same_line),
         .w_valid(w_valid),
         .w_ready(intake_w_ready),
         .w_data(w_wdata),
@@ -707,12 +787,14 @@ module cpo_gate #(
         .ar_ready(ar_ready),
         .ar_data(ar_data),
         .ar_state(ar_state),
+        .ar_crosses(ar_crosses),
         .lock_active(lock_active),
         .pipe_mode(lock_active || !pass_reg),
         .line_tag(line_tag_flat),
         .line_valid(line_valid_reg),
         .line_live(line_live),
-        .held_lines(read_held_lines),
+        .held_issue(read_held_issue),
+        .held_map(read_held_map),
         .job_free(job_free),
         .job_alloc(job_alloc),
         .job_id(job_id),
@@ -745,7 +827,33 @@ module cpo_gate #(
         .m_axi_arready(m_axi_arready)
     );
 
+    // Sample the log's room at the boundary
+    // The room comes late through the log's own logic, so the slot acts on it a cycle late. Room
+    // only shrinks once a device read that this gate issued reaches the log, and the slot holds
+    // its next read at least skew + 4 cycles in lock.
+    reg log_room_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            log_room_reg <= 1'b0;
+        end else begin
+            log_room_reg <= log_room;
+        end
+    end
+
     // Hold device reads behind older writes
+    // The slot sees the writes a cycle late, so its release does not run from the line pointers
+    // and the intake into the read pipeline's wide loads. The lag can only let a younger write
+    // pass, because every older write was already in the gate in the cycle before.
+    reg writes_clear_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            writes_clear_reg <= 1'b0;
+        end else begin
+            writes_clear_reg <= lines_clear && !intake_busy;
+        end
+    end
 
     cpo_gate_dev u_dev (
         .clk(clk),
@@ -759,8 +867,8 @@ module cpo_gate #(
         .cfg_skew(cfg_skew),
         .gate_discard(gate_discard),
         .discard_parity(discard_parity_reg),
-        .log_room(log_room),
-        .writes_clear(lines_clear && !intake_busy),
+        .log_room(log_room_reg),
+        .writes_clear(writes_clear_reg),
         .ar_valid(slot_ar_valid),
         .ar_data(slot_ar_data),
         .ar_ready(slot_ar_ready),
