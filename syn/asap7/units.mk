@@ -15,7 +15,9 @@ PNR_PARAMS_cpo_sync = WIDTH=16
 
 # Spread the units whose pins need more edge than their cells give at 40 percent
 PNR_UTILIZATION_cpo_cmp = 20
-PNR_UTILIZATION_cpo_gate_intake = 20
+
+# The intake carries the write classes in its ports, 1,505 pins in all
+PNR_UTILIZATION_cpo_gate_intake = 15
 
 # The read unit takes the tag of every line as a port, over 10,000 pins in all
 PNR_UTILIZATION_cpo_gate_read = 3
