@@ -1146,6 +1146,9 @@ issued to the fabric only when all of these hold:
   (skew + 3) and the discard follows one cycle later;
 * the gate is not in discard state.
 
+The slot sees the log's room and the drain state one cycle late, so the read
+leaves at the earliest in the cycle after all of these hold.
+
 While it waits on lines of the open epoch, the held read requests a checkpoint,
 at the latest once its skew + 4 cycles have passed.
 A drained core keeps its waiting device load un-retired, so that checkpoint
@@ -1162,7 +1165,8 @@ belongs to the epoch, or to discard state, in which its AW was taken, and its
 later beats follow it. A burst taken before the discard therefore stores nothing,
 even if some of its beats arrive after the discard state ends. Normal reads are
 served as usual. A device read not yet issued is answered with one beat of zero
-data and OKAY and is never issued. A response that the gate makes itself waits
+data and OKAY, no earlier than the second cycle of discard state, and is never
+issued. A response that the gate makes itself waits
 behind older reads of the same ID.
 
 A normal read whose AR was taken before the discard and whose data is handed
