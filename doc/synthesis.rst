@@ -126,50 +126,117 @@ Results
 -------
 
 Measured with ``make synth`` (``cpo_top``, medium effort, 256 lines, skew up to 16, 512 image
-words) on the RTL that carries the offline handshake (``cpo_seq``, ``cpo_rep``, ``cpo_regs``,
-``cpo_pair``, ``cpo_top``) and the boot-address copies of ``cpo_align``. The run took 34 s.
+words) on the present RTL. The run took 32 s with three threads.
 
 ===========  =========  =======  ======  ======  ========  ==============
 Unit         Instances  Cells    Flops   Macros  Area um2  Worst slack ps
 ===========  =========  =======  ======  ======  ========  ==============
-cpo_align    2          12,149   3,326   0       1,770.4   634.6
-cpo_axi_mux  2          6,139    1,776   0       928.7     399.7
-cpo_ckpt     2          10,323   2,676   8       7,004.8   523.4
-cpo_cmp      2          1,540    144     0       217.7     847.6
-cpo_gate     2          173,786  37,862  40      35,091.3  -104.1
-cpo_log      2          21,884   5,364   0       3,098.0   358.8
-cpo_regs     1          5,661    1,336   0       784.5     438.9
-cpo_rep      2          85,898   18,640  16      13,154.2  121.2
-cpo_seq      2          1,823    338     0       233.2     500.7
-cpo_sync     1          81       32      0       13.0      2,095.6
-cpo_top      1          13       0       0       1.9       816.5
-Total        19         319,297  71,494  64      62,297.7  -104.1
+cpo_align    2          12,072   3,326   0       1,767.3   846.1
+cpo_axi_mux  2          6,408    1,776   0       933.1     542.6
+cpo_ckpt     2          10,528   2,676   8       7,014.7   681.2
+cpo_cmp      2          1,529    144     0       215.6     716.1
+cpo_gate     2          168,070  39,462  40      35,125.2  302.2
+cpo_log      2          22,492   5,364   0       3,142.5   392.8
+cpo_regs     1          5,668    1,337   0       785.5     149.1
+cpo_rep      2          85,634   18,668  16      13,042.4  388.2
+cpo_seq      2          1,826    338     0       234.8     625.6
+cpo_sync     1          81       32      0       12.9      2,095.6
+cpo_top      1          15       0       0       3.2       811.5
+Total        19         314,323  73,123  64      62,277.2  149.1
 ===========  =========  =======  ======  ======  ========  ==============
 
-The netlist misses the clock by 104.1 ps, with 140 failing endpoints of 79,950 and a total
-negative slack of 11,210.1 ps. Every failing endpoint is a payload flop of the gate's AW register
-slice (``u_aw_slice.m_data_reg``) in either pair. The path runs from the slice's address bits
-through the intake's acceptance of the write into the slice's load enable, which drives about 70
-flops through a single gate with no buffer tree (about 600 ps in those two cells alone). The
-gate's RTL has not changed since the run that met the clock by 13.5 ps, in which these paths had
-83.1 ps to spare. A run at high effort (``make synth SYNTH_EFFORT=high``) missed by 87.5 ps on
-another path of unchanged RTL, from the queue head of the checker responder in ``cpo_rep`` into
-its B pick. The full-size result thus moves by about 100 ps with changes elsewhere in the
-design, and the miss is listed in the README's known issues.
+The netlist meets the clock with a worst slack of 149.1 ps over 81,579 timed endpoints. The
+worst path runs from the APB address port, with its input delay of 444 ps, through the
+register file's value checks into its static error flag. The worst path between registers
+has 302.2 ps, inside the gate from the device-read slot into the forwarding unit's answer.
 
-An earlier run of the same RTL missed by 0.1 ps at the register file's refused-request counter,
-whose enable ran from PSEL into the counter's carry chain. The register file now arms that count
-in the APB setup phase, and its slack is 438.9 ps.
+The same RTL at high effort (``make synth SYNTH_EFFORT=high``, 71 s) meets with 148.2 ps on
+310,874 cells. Its worst endpoint is in the gate, from the forwarding queue's head job into
+its pick index.
 
-The layout estimate misses the clock by 20.8 ps, on paths between units as before. Every unit
-that has been laid out alone met the clock at both corners after routing (*Layout*, section
-Results), but the units changed by the offline handshake have not been laid out again.
+==============================  ===============  ===============
+Figure                          Medium effort    High effort
+==============================  ===============  ===============
+Cells                           314,323          310,874
+Worst slack, ideal clock        149.1 ps         148.2 ps
+Failing endpoints               0                0
+Whole-top layout estimate       met, 172 ps      met, 55 ps
+Worst path across a unit port   -21.1 ps         -20.8 ps
+in the layout estimate
+==============================  ===============  ===============
 
-Two changes closed the paths of an earlier run, which missed by 259.5 ps. The register file
-clears its read data by the address decode alone, so the range checks of written values no
-longer sit on the read path. The gate selects the tag register of an allocated line from a
-one-hot copy of the tail pointer, so no index decode sits between the merge decision and the
-256 tag registers.
+For the whole top the layout estimate meets the clock with 172 ps at medium effort and 55 ps
+at high effort, the latest path lying inside the gate in both. The estimate also times each
+kept unit apart and gives a path that crosses a unit's port only a share of the cycle on each
+side. Some such paths still keep less than 100 ps in that share, and the summary takes the
+worst of them as the estimate's worst slack:
+
+* Flops of the gate at its outputs toward the sequencer, the register file and the
+  multiplexer: the R slice valid into ``s_axi_rvalid`` (-21.1 ps at medium effort), the empty
+  flag into ``gate_empty`` (-20.8 ps at high effort), and in a longer listing
+  ``gate_write_error``, ``gate_prot_error`` and ``s_axi_bvalid`` (-14 to -19 ps). The gate's
+  share is the flop's clock-to-output and an output buffer, so no change inside the gate can
+  shorten it. A flop at the far side's inputs would close them.
+* The gate's AW outputs into the top's output ports (-8.9 ps). The estimate gives the gate
+  1,466 ps of this path, for its selection between pass-through and drained lines, and the
+  top's output buffer the rest, less the output delay. An output slice after that selection
+  closes the path but adds a cycle to every split-mode write, and with it the test
+  ``selftest_stuck_lane`` saw two self-test misses in consecutive cycles and counted two
+  faults, so that change was left out.
+* The multiplexer's AR slice into the gate's ``s_axi_arlen`` (10.9 ps), from a flop at the
+  port, and the log's ``log_room`` into the gate's flop (41.4 ps), which the estimate lets
+  start 2,085 ps into the cycle.
+
+Timed as one netlist, each of these paths has more than 300 ps to spare (the top's
+``m_axi_awsize`` 1,412.8 ps and ``s_axi_rvalid`` 1,055.2 ps, with their output delays), and
+the whole top, laid out in one piece, meets the clock at both corners (*Layout*, section Whole
+pair and top). The paths are listed in the README's known issues.
+
+Paths closed for this result
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RTL before these changes missed the clock by 104.1 ps at medium effort, at the payload
+flops of the gate's AW register slice, and by 87.5 ps at high effort, from the queue head of
+the checker responder into its B pick. Each path below was moved in the RTL, and the clock was
+not relaxed.
+
+=====================================  =====================================================
+Path                                   Change
+=====================================  =====================================================
+Gate AW slice address, through the     The gate decides before the slice whether a write is
+intake's acceptance, into the slice's  refused, is a device write, or has the line address
+load enable (-104.1 ps)                and attributes of the last write taken, and carries
+                                       these flags in the payload. The intake keeps its full
+                                       flag in a flop, so the acceptance decodes nothing
+                                       from the slice that it loads.
+Far side's ready into the data         Every register slice copies each accepted beat into
+enables of a register slice            its skid entry, so the far side's ready drives only
+                                       the output register.
+Checker responder queue head into      The responder keeps the oldest queued ID one-hot, with
+its B pick (-87.5 ps at high effort)   a ready flag for each group of eight IDs, and takes
+                                       the pick from these flops every cycle.
+Multiplexer's ready into the           The replicator queues AW, W and AR in two-entry
+replicator's AW, W and AR data         queues, which pass the same beats in the same cycles
+enables (66.6 ps in the estimate)      as the slices, so the ready only moves a read pointer.
+Gate read issue into every line's      Each line keeps in a flop whether its B is still out,
+valid bit                              the read stage carries its line-crossing flag in the
+                                       AR slice, and it holds its line map in two registers
+                                       that take turns.
+Log room and write state into the      The gate samples ``log_room`` in a flop, and the slot
+device-read slot                       sees the write state a cycle late. It answers a read
+                                       that a discard overtook from the discard's second
+                                       cycle.
+Forwarding queue head into its line    The head job is kept one-hot, the lines are marked
+marks and pick (47.5 ps in the         from the head a cycle late, and the answer's ID is
+estimate)                              read by a last select.
+APB address into the armed refusal     The armed flags leave out the value checks, which join
+flags of the register file (27.0 ps    from the registered static error.
+in an intermediate run)
+=====================================  =====================================================
+
+None of these changes moves a target. ``stream_skew1`` and ``stream_skew16`` still measure one
+beat a cycle in and out with no bubble, ``mismatch_lanes`` skew + 2 cycles, and the entry,
+exit and rollback tests the figures in the README.
 
 The macros are 8 ``fakeram_256x64``, 40 ``fakeregfile_128x64`` and 16 ``fakeregfile_32x46``.
 
@@ -203,26 +270,26 @@ The constraints follow those of the main block: a 2,222 ps clock, 444 ps maximum
 ``rst_n`` left untimed before placement. The controller has no other clock domain, so there is
 no other exception.
 
-Measured with ``make synth-bist`` (medium effort, four threads, 12 s) on the RTL with the fetch
-unit's stream-end fix:
+Measured with ``make synth-bist`` (medium effort, three threads, 4 s) on the RTL of this
+release:
 
 ==================  =======  ======  ========  ==============
 Unit                Cells    Flops   Area um2  Worst slack ps
 ==================  =======  ======  ========  ==============
-cpo_bist_fetch      15,840   4,436   2,344.9   398.6
-cpo_bist_occ        936      157     116.5     1,143.0
-cpo_bist_port       1,085    336     165.3     1,027.5
-cpo_bist_regs       2,509    660     355.5     730.6
-cpo_bist_resp       1,488    335     203.3     1,355.7
-cpo_bist_seq        532      86      68.6      1,126.7
-cpo_bist_stim       502      130     79.4      1,328.4
-cpo_bist_top        32       0       2.3       917.3
-Total               22,924   6,140   3,335.8   398.6
+cpo_bist_fetch      15,932   4,436   2,349.0   398.6
+cpo_bist_occ        921      157     115.3     1,129.8
+cpo_bist_port       1,085    336     165.2     927.0
+cpo_bist_regs       2,486    661     354.8     740.0
+cpo_bist_resp       1,488    335     203.3     1,341.6
+cpo_bist_seq        529      86      68.6      1,132.2
+cpo_bist_stim       502      130     79.4      1,300.6
+cpo_bist_top        32       0       2.3       1,053.2
+Total               22,975   6,141   3,337.9   398.6
 ==================  =======  ======  ========  ==============
 
-The netlist meets the clock with a worst slack of 398.6 ps over 6,492 timed endpoints, and the
-layout estimate with 414.0 ps. The worst paths run through the fetch unit's shift-and-add
-multiply that sizes the pattern stream (``size_low_reg`` to ``size_high_reg``). At 22,924 cells
+The netlist meets the clock with a worst slack of 398.6 ps over 6,493 timed endpoints, and the
+layout estimate with 265.7 ps. The worst paths run through the fetch unit's shift-and-add
+multiply that sizes the pattern stream (``size_low_reg`` to ``size_high_reg``). At 22,975 cells
 the controller is well under the 40,000 cells up to which a block is laid out whole.
 
 The first run missed the clock by 23.7 ps at two endpoints. The path ran from the offset bits of
