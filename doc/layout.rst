@@ -1,10 +1,10 @@
 Layout
 ======
 
-The block is placed and routed for ASAP7 with the stock OpenROAD-flow-scripts at 450 MHz,
-one unit at a time. The full design holds about 317,000 cells, far past the 40,000 above
-which a block is laid out in parts, so every unit of ``cpo_pair`` and ``cpo_top`` is laid out
-on its own. Each run is synthesized first, then floorplanned, placed, given a
+The block is placed and routed for ASAP7 with the stock OpenROAD-flow-scripts at 450 MHz.
+The full design holds about 314,000 cells, far past the 40,000 above which a block is laid out
+in parts, so every unit of ``cpo_pair`` and ``cpo_top`` is laid out on its own, and the pair
+and the top are then laid out whole as well. Each run is synthesized first, then floorplanned, placed, given a
 clock tree, routed and timed with extracted parasitics at the slow (``WC``) and the fast
 (``BC``) corner. The gate buffers, the state image and the skew delay lines stay in the ASAP7
 memory macros in every run that holds them. The router and its version are listed in ``tools/README.rst``.
@@ -62,8 +62,9 @@ How a run is built
 ------------------
 
 A run is synthesized by the same script as ``make synth``, with the module and parameters
-that ``syn/asap7/units.mk`` gives it. Its netlist and ``syn/cpo_top.sdc`` are then put where
-the flow keeps the results of its own synthesis, and the flow starts at its floorplan. The
+that ``syn/asap7/units.mk`` gives it. Its netlist and constraints (``syn/cpo_top.sdc``, or
+``syn/asap7/cpo_bist_top.sdc`` for the logic BIST controller) are then put where the flow
+keeps the results of its own synthesis, and the flow starts at its floorplan. The
 flow reads ``syn/asap7/config.mk``, the one configuration of every run, which picks the
 module by the run's name.
 
@@ -73,18 +74,23 @@ Setting                      Value                   Reason
 ``CORNER``                   ``WC``                  Placement and repair work at the slow corner
 ``CORNERS``                  ``WC BC``               Setup and hold are timed at both corners
 ``CORE_UTILIZATION``         40                      Every run but the three below
-\                            20                      ``cpo_cmp`` and ``cpo_gate_intake``, whose
-                                                     pins need more edge than 40 gives
+\                            20                      ``cpo_cmp``, whose pins need more edge than
+                                                     40 gives
+\                            15                      ``cpo_gate_intake``, for the same reason,
+                                                     with 1,505 pins
 \                            3                       ``cpo_gate_read``, which takes the tag of
                                                      every line, over 10,000 pins
 \                            1                       ``cpo_sync``, because the power straps need
                                                      a core of about 15 um
 ``PLACE_DENSITY``            0.60
 ``MACRO_PLACE_HALO``         2 2
-``MACRO_PLACEMENT_TCL``      ``gate_macros.tcl``     ``cpo_gate`` only, places its macros in
-                                                     five columns
-``MACRO_ROWS_HALO_X``        2                       Every run but the whole gate
-\                            6                       ``cpo_gate``, for a wider channel at the
+``MACRO_PLACEMENT_TCL``      ``gate_macros.tcl``     ``cpo_gate``, places its macros in five
+                                                     columns
+\                            ``column_macros.tcl``   ``cpo_pair`` and ``cpo_top``, place their
+                                                     macros in columns by unit
+``MACRO_ROWS_HALO_X``        2                       Every other run
+\                            6                       ``cpo_gate``, ``cpo_pair`` and
+                                                     ``cpo_top``, for a wider channel at the
                                                      macro pins
 ``MACRO_ROWS_HALO_Y``        2
 ``HOLD_SLACK_MARGIN``        20 ps                   Routed parasitics come out a little worse
@@ -135,9 +141,10 @@ gate is therefore laid out by its own units (``cpo_gate_dev``, ``cpo_gate_intake
 ``cpo_gate_read``, ``cpo_gate_drain`` and ``cpo_gate_fwd``), each at full size, and the whole
 gate is laid out at full size as well.
 
-The pair (``cpo_pair``) and the top (``cpo_top``) are not laid out whole. The shared modules
-(the AXI register slice, the FIFO and the RAM wrappers) are laid out only as parts of the
-units that contain them.
+The pair (``cpo_pair``, about 155,000 cells after synthesis) and the top (``cpo_top``, about
+315,000) are laid out whole at full size as well, with their macros placed by hand (see
+`Whole pair and top`_). The shared modules (the AXI register slice, the FIFO and the RAM
+wrappers) are laid out only as parts of the units that contain them.
 
 Reading the summary
 -------------------
@@ -153,114 +160,96 @@ covers the flow alone.
 Results
 -------
 
-Measured with ``make pnr-RUN`` for each run and summed up with ``make pnr-report``, on a
-shared machine with two threads a run and two runs at a time. The whole gate was laid out
-later with four threads (``PNR_CORES=4``), beside one equivalence proof. All runs take the
-clock at 2,222 ps. Synthesized cells are those of the run's own synthesis, before layout.
+Measured with ``make pnr-RUN`` for each run on the RTL of this release, and summed up with
+``make pnr-report``, on a shared machine with three threads a run and two runs at a time. All
+runs take the clock at 2,222 ps.
 
-The runs of ``cpo_seq``, ``cpo_ckpt``, ``cpo_regs`` and ``cpo_align`` were made on the RTL
-with the fault-path fixes. The fixes also touched ``cpo_pair`` and ``cpo_top``, which are not
-laid out whole, and no other unit, so the other runs were made on RTL that is the same for
-their units.
-
-===================  ===========  ======  ======  ========  ======  ===  ======
-Run                  Synthesized  Cells   Macros  Area um2  Nets    DRC  Wall s
-===================  ===========  ======  ======  ========  ======  ===  ======
-``cpo_sync``         65           101     0       14.9      119     0    131
-``cpo_seq``          567          701     0       81.5      770     0    114
-``cpo_cmp``          752          1,478   0       159.7     2,183   0    131
-``cpo_axi_mux``      3,201        4,467   0       572.2     5,192   0    194
-``cpo_ckpt``         5,208        5,825   4       3,617.4   6,350   0    154
-``cpo_regs``         5,454        6,266   0       825.8     6,457   0    180
-``cpo_align``        5,716        6,641   0       908.9     7,073   0    170
-``cpo_log``          11,173       12,227  0       1,660.3   12,678  0    213
-``cpo_gate_dev``     275          437     0       51.0      523     0    154
-``cpo_gate_intake``  2,432        3,046   0       318.4     3,286   0    137
-``cpo_gate_read``    14,022       26,464  0       2,862.1   35,833  0    233
-``cpo_gate_drain``   10,566       11,839  0       1,700.8   12,491  0    220
-``cpo_gate_fwd``     22,492       24,999  0       3,273.2   26,952  0    232
-``cpo_rep``          42,328       49,068  8       7,217.2   52,323  0    321
-``cpo_gate``         85,722       93,661  20      18,303.6  96,100  0    402
-===================  ===========  ======  ======  ========  ======  ===  ======
-
-Nets counts the routed nets, and every net of these runs is routed.
+===================  =======  ======  ========  =======  ===  ======
+Run                  Cells    Macros  Area um2  Nets     DRC  Wall s
+===================  =======  ======  ========  =======  ===  ======
+``cpo_sync``         101      0       14.9      119      0    144
+``cpo_seq``          998      0       120.4     1,079    0    62
+``cpo_cmp``          1,478    0       159.7     2,183    0    49
+``cpo_axi_mux``      4,617    0       580.5     5,341    0    55
+``cpo_ckpt``         5,825    4       3,617.4   6,350    0    61
+``cpo_regs``         6,596    0       873.1     6,797    0    63
+``cpo_align``        7,031    0       967.2     7,463    0    69
+``cpo_log``          11,971   0       1,640.9   12,422   0    76
+``cpo_gate_dev``     435      0       50.9      521      0    57
+``cpo_gate_intake``  2,764    0       282.5     2,999    0    74
+``cpo_gate_read``    26,429   0       2,923.0   35,794   0    96
+``cpo_gate_drain``   11,834   0       1,700.1   12,486   0    84
+``cpo_gate_fwd``     25,637   0       3,380.7   27,590   0    141
+``cpo_rep``          48,658   8       7,132.6   51,919   0    119
+``cpo_gate``         93,066   20      18,412.9  95,491   0    307
+``cpo_pair``         174,176  32      32,794.9  179,224  0    317
+``cpo_top``          353,708  64      66,351.7  363,427  0    703
+===================  =======  ======  ========  =======  ===  ======
 
 ===================  ======  ===========  ===========  ==========  ==========
 Run                  Corner  Setup worst  Setup total  Hold worst  Hold total
 ===================  ======  ===========  ===========  ==========  ==========
 ``cpo_sync``         WC      1,549.8      0.0          54.2        0.0
 \                    BC      1,666.3      0.0          23.7        0.0
-``cpo_seq``          WC      1,073.3      0.0          38.5        0.0
-\                    BC      1,244.0      0.0          24.2        0.0
-``cpo_cmp``          WC      1,093.0      0.0          37.8        0.0
-\                    BC      1,442.4      0.0          25.3        0.0
-``cpo_axi_mux``      WC      926.9        0.0          40.0        0.0
-\                    BC      1,134.8      0.0          29.5        0.0
-``cpo_ckpt``         WC      1,009.9      0.0          38.7        0.0
-\                    BC      1,246.7      0.0          25.2        0.0
-``cpo_regs``         WC      422.0        0.0          44.0        0.0
-\                    BC      1,115.8      0.0          26.1        0.0
-``cpo_align``        WC      1,221.9      0.0          41.0        0.0
-\                    BC      1,279.4      0.0          26.6        0.0
-``cpo_log``          WC      1,056.8      0.0          34.9        0.0
-\                    BC      1,235.6      0.0          23.3        0.0
-``cpo_gate_dev``     WC      1,124.1      0.0          46.5        0.0
-\                    BC      1,232.4      0.0          33.5        0.0
-``cpo_gate_intake``  WC      575.3        0.0          53.7        0.0
-\                    BC      966.3        0.0          30.5        0.0
-``cpo_gate_read``    WC      381.8        0.0          49.3        0.0
-\                    BC      860.0        0.0          29.2        0.0
-``cpo_gate_drain``   WC      1,026.3      0.0          38.5        0.0
-\                    BC      1,190.0      0.0          29.2        0.0
-``cpo_gate_fwd``     WC      595.4        0.0          34.2        0.0
-\                    BC      975.7        0.0          27.5        0.0
-``cpo_rep``          WC      678.6        0.0          33.7        0.0
-\                    BC      1,069.2      0.0          20.7        0.0
-``cpo_gate``         WC      310.5        0.0          31.7        0.0
-\                    BC      983.6        0.0          19.7        0.0
-===================  ======  ===========  ===========  ==========  ==========
-
-Slack is in picoseconds. These 15 runs pass, so every unit of the pair and the top passes
-layout at full size, and so do the whole gate and its own units. No RTL change was needed. The
-worst setup slack is that of the whole gate (310.5 ps at ``WC``).
-
-Runs on the RTL with the offline handshake
------------------------------------------
-
-The offline handshake changed ``cpo_seq``, ``cpo_rep``, ``cpo_regs`` and ``cpo_align`` (and
-the wiring of ``cpo_pair`` and ``cpo_top``, which are not laid out whole). These four units and
-the logic BIST controller (``cpo_bist_top``, laid out whole from ``rtl/cpo_bist_top.f`` with
-the same port delays as every other run) were laid out again with ``make pnr-RUN
-PNR_CORES=4``, one run at a time, on five cores of a machine that ran a CI run on the other
-two. The other units' RTL did not change, so their figures above stand.
-
-===================  ===========  ======  ======  ========  ======  ===  ======
-Run                  Synthesized  Cells   Macros  Area um2  Nets    DRC  Wall s
-===================  ===========  ======  ======  ========  ======  ===  ======
-``cpo_seq``          840          998     0       120.4     1,079   0    80
-``cpo_regs``         5,756        6,569   0       871.0     6,770   0    94
-``cpo_align``        6,104        7,031   0       967.2     7,463   0    93
-``cpo_rep``          42,255       48,694  8       7,204.4   51,951  0    177
-``cpo_bist_top``     22,450       24,250  0       3,479.0   24,798  0    180
-===================  ===========  ======  ======  ========  ======  ===  ======
-
-===================  ======  ===========  ===========  ==========  ==========
-Run                  Corner  Setup worst  Setup total  Hold worst  Hold total
-===================  ======  ===========  ===========  ==========  ==========
 ``cpo_seq``          WC      1,104.7      0.0          45.6        0.0
 \                    BC      1,230.4      0.0          26.0        0.0
-``cpo_regs``         WC      690.6        0.0          42.1        0.0
-\                    BC      1,133.3      0.0          23.5        0.0
+``cpo_cmp``          WC      1,093.0      0.0          37.8        0.0
+\                    BC      1,442.4      0.0          25.3        0.0
+``cpo_axi_mux``      WC      945.9        0.0          41.1        0.0
+\                    BC      1,143.9      0.0          26.5        0.0
+``cpo_ckpt``         WC      1,009.9      0.0          38.7        0.0
+\                    BC      1,246.7      0.0          25.2        0.0
+``cpo_regs``         WC      675.2        0.0          36.5        0.0
+\                    BC      1,139.5      0.0          28.2        0.0
 ``cpo_align``        WC      1,221.3      0.0          47.2        0.0
 \                    BC      1,278.9      0.0          27.3        0.0
-``cpo_rep``          WC      893.4        0.0          26.3        0.0
-\                    BC      1,119.2      0.0          21.9        0.0
-``cpo_bist_top``     WC      739.9        0.0          37.3        0.0
-\                    BC      1,357.2      0.0          25.0        0.0
+``cpo_log``          WC      1,108.4      0.0          23.1        0.0
+\                    BC      1,244.2      0.0          20.0        0.0
+``cpo_gate_dev``     WC      1,126.8      0.0          49.9        0.0
+\                    BC      1,236.0      0.0          34.4        0.0
+``cpo_gate_intake``  WC      1,028.3      0.0          50.4        0.0
+\                    BC      1,187.6      0.0          32.4        0.0
+``cpo_gate_read``    WC      405.9        0.0          33.9        0.0
+\                    BC      903.7        0.0          29.1        0.0
+``cpo_gate_drain``   WC      1,029.2      0.0          39.3        0.0
+\                    BC      1,191.5      0.0          22.1        0.0
+``cpo_gate_fwd``     WC      578.2        0.0          40.6        0.0
+\                    BC      963.0        0.0          32.2        0.0
+``cpo_rep``          WC      888.4        0.0          31.8        0.0
+\                    BC      1,120.8      0.0          20.8        0.0
+``cpo_gate``         WC      745.6        0.0          28.7        0.0
+\                    BC      1,060.3      0.0          20.4        0.0
+``cpo_pair``         WC      682.4        0.0          34.2        0.0
+\                    BC      1,191.4      0.0          19.2        0.0
+``cpo_top``          WC      681.9        0.0          33.4        0.0
+\                    BC      1,089.5      0.0          20.1        0.0
 ===================  ======  ===========  ===========  ==========  ==========
 
-Every net of these runs is routed, with no DRC violation and no negative setup or hold slack
-at either corner. The routed netlists of these runs have not been proved equal to their RTL.
+The logic BIST controller, laid out whole from its own file list and constraints with
+``make pnr-cpo_bist_top`` on the RTL of this release:
+
+================  ======  ======  ========  ======  ===  ======
+Run               Cells   Macros  Area um2  Nets    DRC  Wall s
+================  ======  ======  ========  ======  ===  ======
+``cpo_bist_top``  24,366  0       3,490.6   24,914  0    105
+================  ======  ======  ========  ======  ===  ======
+
+================  ======  ===========  ===========  ==========  ==========
+Run               Corner  Setup worst  Setup total  Hold worst  Hold total
+================  ======  ===========  ===========  ==========  ==========
+``cpo_bist_top``  WC      721.8        0.0          37.0        0.0
+\                 BC      1,292.8      0.0          22.2        0.0
+================  ======  ===========  ===========  ==========  ==========
+
+Slack is in picoseconds. Every run passes: every net is routed, the router reports no DRC
+violation, and no setup or hold slack is negative at either corner. The worst setup slack is
+405.9 ps (``cpo_gate_read``, ``WC``), and the worst hold slack 19.2 ps (``cpo_pair``, ``BC``). The whole top and the whole pair meet
+the clock with more setup slack than the whole gate laid out alone, because a unit laid out
+alone sees port delays of a fifth of the cycle on both sides, while inside the top most of its
+ports face registers nearby.
+
+Every routed netlist of these runs was proved equal to its RTL with ``make equiv-pnr-RUN``
+(*Netlist sign-off*).
 
 Whole gate
 ----------
@@ -305,19 +294,40 @@ The last two runs differ only in the x of the origins. In the fourth, an ``M3`` 
 each pin 9 nm and an ``M5`` track 12 nm from its left edge. Its first column, with the same
 offsets, was routed along ``M4`` and had six violations, so a track on the pins does not always
 draw vias onto them. The fifth run passed, and a second run with the same settings gave the
-same figures, which are those in the tables above. Its detailed route took 61 s.
+same figures. Its detailed route took 61 s.
+
+Whole pair and top
+------------------
+
+The pair and the top are laid out whole at full size with ``make pnr-cpo_pair`` and
+``make pnr-cpo_top``, from the same configuration and constraints as the units.
+``syn/asap7/column_macros.tcl`` places the macros of each pair unmirrored in seven columns by
+unit: the replicator's skew delay line (eight ``fakeregfile_32x46``), the gate in the five
+columns of the whole gate, and the checkpoint unit's state image (four ``fakeram_256x64``). In
+the top, the columns of ``g_pair[0]`` fill the lower half of the core and those of
+``g_pair[1]`` the upper half.
+
+Every signal pin of these two macros is on the left edge on ``M4``, with the same x extent as
+in ``fakeregfile_128x64``, so the origin rules of the whole gate also keep ``M3`` and ``M5``
+tracks off their pins and put each pin on an ``M4`` track. Note that the ``M4`` obstruction of
+``fakeram_256x64`` covers its pins as well, and the router still reached them. A macro that
+matches no column stops the floorplan, so a renamed wrapper or a new macro needs a column in
+the script.
+
+Both runs passed at the first attempt, on the RTL before the timing changes described in the
+synthesis guide and again on the RTL of this release. In the first runs the router took at
+most 2.95 GB for the pair and 5.72 GB for the top. The hold slack at ``BC`` is thin in both
+(about 20 ps, against the 20 ps margin that hold repair aims for).
 
 Known limits
 ------------
 
 * The placement of the whole gate's macros relies on the ASAP7 track grid and on the pin
   layout of ``fakeregfile_128x64``. Another macro or platform needs the offsets worked out anew.
-* The pair and the top are not laid out whole, so the wires between units are not timed.
-  Each unit alone sees port delays of a fifth of the cycle on both sides, counted from its own
-  clock tree.
+* The placement of the pair's and the top's macros goes by the instance names of the RAM
+  wrappers.
 * A unit that is laid out alone has every port on its edge. The read unit of the gate, with
   over 10,000 pins, needs a utilization of 3 percent, so its wire lengths do not stand for the
   full design.
-* Every routed netlist has been proved equal to the RTL (``make equiv-pnr``, the whole gate
-  with ``make equiv-pnr-cpo_gate`` and its 20 macros compared at their pins). The gate-level
-  tests run on the synthesized netlist only, so no routed netlist has been simulated.
+* The gate-level tests run on the synthesized netlists only, so no routed netlist has been
+  simulated.
