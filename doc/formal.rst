@@ -283,8 +283,8 @@ rule. The gate is in reset in the same cycle.
 
 Two links of the chain stay outside the proofs. First, a held drain and the
 gate's idle pair side are connected through the core contract (a drained core
-issues no new request and has every write answered), the register slice of
-``cpo_rep`` and ``cpo_axi_mux``, which no proof covers. Second, the 16-cycle
+issues no new request and has every write answered), the queues and register
+slices of ``cpo_rep`` and ``cpo_axi_mux``, which no proof covers. Second, the 16-cycle
 minimum of a discard is shown only after a rollback at the specified image
 sizes (N of 64 or more). After a fault the discard ends with the fault
 clear's drain, flush and state writes, which the proof bounds by 5 cycles

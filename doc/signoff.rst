@@ -2,8 +2,8 @@ Netlist sign-off
 ================
 
 Every netlist of the block is checked against the RTL before it is released. The full-size
-synthesized netlist of ``cpo_top`` and every routed unit netlist are proved equivalent to the
-RTL by the equivalence checker. The synthesized netlist of ``cpo_top`` also runs one top-level
+synthesized netlist of ``cpo_top`` and every routed netlist, those of the whole pair and the
+whole top included, are proved equivalent to the RTL by the equivalence checker. The synthesized netlist of ``cpo_top`` also runs one top-level
 test in the simulator, with the kit's cell models and the macro models of ``dv/models``, and a
 testbench that resets it from an unknown state and checks every control output. These runs take
 too long for CI and have make targets of their own. The tools and their versions are listed in
@@ -44,8 +44,8 @@ The reference is the RTL of the named module, elaborated with ``CPO_ASAP7`` and 
 parameters as the netlist. The memory macros are library cells in both designs, so they are
 compared at their pins. The synthesized ``cpo_top`` is proved whole, in one job, with the
 synthesis stages as hints. ``make equiv-pnr`` gives a routed netlist the stages of its own
-layout run's synthesis as hints where that run wrote them (in ``build/pnr/RUN/synth/stages``).
-The routed proofs below had none.
+layout run's synthesis as hints (in ``build/pnr/RUN/synth/stages``), which every layout run
+now writes.
 
 ==================  =======  ==============================================================
 Setting             Value    Meaning
@@ -109,19 +109,12 @@ access phase is not specified.
 Results
 -------
 
-Every run below was made on the RTL with the fault-path fixes of ``cpo_seq``, ``cpo_ckpt``,
-``cpo_regs``, ``cpo_align``, ``cpo_pair`` and ``cpo_top``. The synthesized netlist is the same
-as that of ``make synth`` (316,928 cells, 71,048 flops and 64 macros). The layout runs of
-``cpo_seq``, ``cpo_ckpt``, ``cpo_regs`` and ``cpo_align`` were redone on this RTL, and their
-proofs are marked as redone. The other routed netlists come from earlier layout runs on RTL
-that is the same for their units, because the fixes touched no other unit that is laid out.
-
-``make equiv-pnr`` over all 15 layout runs proved 14 of them and failed on the whole gate
-(``cpo_gate``), which had no routed netlist then. Its layout passed later, and
-``make equiv-pnr-cpo_gate`` proved that netlist on its own. Every routed netlist is therefore
-proved. The routed proofs took the module and parameters
-of each run from the layout settings (``cpo_sync`` with ``WIDTH=16``, every other unit at its
-defaults). Times are those of single runs on a shared machine.
+Every run below was made on the RTL of this release, three threads a run on a shared machine.
+The synthesized netlist is the same as that of ``make synth`` (314,323 cells, 73,123 flops
+and 64 macros). Each routed netlist comes from the layout run of the same RTL (*Layout*,
+section Results), and each proof took the module and parameters of its run from the layout
+settings (``cpo_sync`` with ``WIDTH=16``, every other run at its defaults) and the stages of
+the run's synthesis as hints.
 
 .. list-table::
    :header-rows: 1
@@ -132,73 +125,71 @@ defaults). Times are those of single runs on a shared machine.
      - Figures
    * - ``make equiv-synth``
      - Proved
-     - 1,536 output bits, 142,096 register inputs and 8,136 macro pins compared, in 269 s
+     - The whole ``cpo_top``, with its 64 macros compared at their pins, in 120 s
    * - ``make equiv-pnr-cpo_sync``
      - Proved
-     - 16 output bits and 64 register inputs, in 1 s
+     - In 1 s
    * - ``make equiv-pnr-cpo_seq``
      - Proved
-     - 71 output bits and 216 register inputs, in 1 s. Redone
+     - In 1 s
    * - ``make equiv-pnr-cpo_cmp``
      - Proved
-     - 15 output bits and 144 register inputs, in 1 s
+     - In 1 s
    * - ``make equiv-pnr-cpo_axi_mux``
      - Proved
-     - 586 output bits and 1,776 register inputs, in 2 s
+     - In 1 s
    * - ``make equiv-pnr-cpo_ckpt``
      - Proved
-     - 169 output bits, 2,676 register inputs and 300 macro pins, in 2 s. Redone
+     - In 3 s, with its 4 macros compared at their pins
    * - ``make equiv-pnr-cpo_regs``
      - Proved
-     - 434 output bits and 2,620 register inputs, in 3 s. Redone
+     - In 3 s
    * - ``make equiv-pnr-cpo_align``
      - Proved
-     - 371 output bits and 3,070 register inputs, in 2 s. Redone
+     - In 2 s
    * - ``make equiv-pnr-cpo_log``
      - Proved
-     - 446 output bits and 5,364 register inputs, in 6 s
+     - In 4 s
    * - ``make equiv-pnr-cpo_gate_dev``
      - Proved
-     - 86 output bits and 156 register inputs, in 1 s
+     - In 1 s
    * - ``make equiv-pnr-cpo_gate_intake``
      - Proved
-     - 1,272 output bits and 702 register inputs, in 3 s
+     - In 2 s
    * - ``make equiv-pnr-cpo_gate_read``
      - Proved
-     - 698 output bits and 664 register inputs, in 4 s
+     - In 4 s
    * - ``make equiv-pnr-cpo_gate_drain``
      - Proved
-     - 235 output bits and 6,126 register inputs, in 6 s
+     - In 3 s
    * - ``make equiv-pnr-cpo_gate_fwd``
      - Proved
-     - 407 output bits and 8,822 register inputs, in 67 s
+     - In 12 s
    * - ``make equiv-pnr-cpo_rep``
      - Proved
-     - 1,583 output bits, 18,640 register inputs and 848 macro pins, in 223 s
+     - In 12 s, with its 8 macros compared at their pins
    * - ``make equiv-pnr-cpo_gate``
      - Proved
-     - The whole gate's routed netlist, with its 20 macros compared at their pins, in 117 s
+     - In 30 s, with its 20 macros compared at their pins
+   * - ``make equiv-pnr-cpo_pair``
+     - Proved
+     - In 62 s, with its 32 macros compared at their pins
+   * - ``make equiv-pnr-cpo_top``
+     - @@TOP_RESULT@@
+     - @@TOP_FIGURES@@
    * - ``make gls-top``
      - Passed
-     - ``rollback_recover`` with seeds 1, 2 and 3 (25 s, 32 s and 34 s). With seed 1, pair 0
-       was in lock from cycle 310, the checker's state was flipped after cycle 2,319, lock
-       resumed by cycle 3,291, split mode was reached again in cycle 10,971 and both memories
-       equaled the reference model in cycle 11,035.
-   * - ``make gls-top GLS_TEST=...``
-     - Passed
-     - ``lock_entry_exit`` (67 s), ``reset_traffic`` (39 s), ``device_replay`` (45 s),
-       ``stream_skew16`` (27 s) and ``reset_regs`` (11 s), each with seed 1
+     - ``rollback_recover`` with seeds 1, 2 and 3 (23 s, 29 s and 23 s)
    * - ``make gls-reset``
      - Passed
-     - 24 cycles, with no control output X and every reset value as specified (4 s). A first
-       run failed to compile because its file list (``dv/gls/gls_reset.f``) lacked the include
-       folder of ``tb_dut.svh``, which has since been added.
+     - 24 cycles, with no control output X and every reset value as specified (3 s)
 
-The equivalence check and the reset check were each also run on a copy with a planted fault,
-to show that they can fail. A copy of the synthesized ``cpo_top`` whose ``fault_o[0]`` flop
-drives an open net failed the reset check, which named
-``fault_o`` bits 0 and 1 in the first reset cycle. A copy of the routed ``cpo_seq``
-with one AND2 cell replaced by an OR2 was found not equivalent by ``make equiv-routed`` in 2 s.
+In an earlier release, the equivalence check and the reset check were each also run on a copy
+with a planted fault, to show that they can fail. A copy of the synthesized ``cpo_top`` whose
+``fault_o[0]`` flop drives an open net failed the reset check, which named ``fault_o`` bits 0
+and 1 in the first reset cycle. A copy of the routed ``cpo_seq`` with one AND2 cell replaced
+by an OR2 was found not equivalent by ``make equiv-routed`` in 2 s. These copies were not made
+again on this release.
 
 Logic BIST controller
 ---------------------

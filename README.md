@@ -1,7 +1,9 @@
 # Chirripo-DCLS
 
-Version 1.0, with the offline handshake and the companion logic BIST controller added since
-(see below). The additions have not yet been through layout and netlist sign-off.
+Version 1.1. This release holds two blocks: Chirripo-DCLS and its companion, the logic BIST
+and scan-compression controller `cpo_bist_top` (see below), which tests one core of a pair at
+speed while the core's partner keeps running. Chirripo-DCLS gained an offline handshake for it
+and keeps its size.
 
 Chirripo-DCLS is a split-lock safety controller for a cluster of four out-of-order RV64GC
 cores. It serves two core pairs. Software switches each pair at run time between delayed
@@ -129,15 +131,17 @@ top-level tests in the team simulator and in Verilator, the smoke list in Icarus
 tests, the tests that need a planted fault in a copy of the design (`dv/faults`), the logic BIST
 controller's tests (`dv/bist`, smoke list in Icarus) and the cluster tests of both blocks
 (`dv/cluster`, smoke list in Icarus). The Verilator runs of Chirripo-DCLS use the coverage
-builds, so `coverage` reuses them and only merges and judges the data. `elab` checks both
-blocks for latches, loops and bad nets. `mutants` and `formal` take in the logic BIST
-controller's planted faults and proofs. Targets outside CI: `make synth-bist`, `make
-mutants-bist`, `make formal-bist-sva`, `make synth` (full-size synthesis and timing at 450 MHz), `make pnr`
-(layout unit by unit under OpenROAD-flow-scripts), `make equiv-synth`, `make equiv-pnr`,
-`make gls-top` and `make gls-reset` (netlist sign-off), `make review-faults` (the review
-table's tests on copies without their fixes), `make formal-deep` and `make formal-sva` (longer
-proofs and the simulation versions of the properties) and `make model` (protocol models). The
-tools each step uses are listed in `tools/README.rst`.
+builds, and so do those of the logic BIST controller, so `coverage` reuses them and only
+merges and judges the data of each block. `elab` checks both blocks for latches, loops and bad
+nets. `mutants` and `formal` take in the logic BIST controller's planted faults and proofs.
+Targets outside CI: `make synth` and `make synth-bist` (full-size synthesis and timing at
+450 MHz), `make pnr` (layout under OpenROAD-flow-scripts, unit by unit, the pair and the top
+whole, and the logic BIST controller whole), `make equiv-synth`, `make equiv-pnr`, `make
+equiv-bist-synth`, `make gls-top`, `make gls-reset`, `make gls-bist` and `make gls-bist-reset`
+(netlist sign-off), `make mutants-bist`, `make formal-bist-sva`, `make review-faults` (the
+review table's tests on copies without their fixes), `make formal-deep` and `make formal-sva`
+(longer proofs and the simulation versions of the properties) and `make model` (protocol
+models). The tools each step uses are listed in `tools/README.rst`.
 
 The top-level testbench runs each group of tests (one `dv/tb/tb_tests_*.svh` file) in a process
 of its own and the composite helpers (lock entry and exit, mode waits, fault clears) in one
@@ -145,6 +149,9 @@ service process, so Verilator compiles it as several small functions. A new test
 `TB_TEST_GROUP` line in `dv/tb/tb_top.sv`.
 
 ## Measured results
+
+Every figure below was measured on the RTL of this release. The tests run on seed 1 unless the
+test list gives a test its own seeds.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -159,18 +166,47 @@ service process, so Verilator compiles it as several small functions. A new test
 | Buffer intake and release in lock, skew 1 and 16 | one beat a cycle each, no bubble at an epoch change | 1.000 beats a cycle in and out, 0 stalls and 0 bubbles across 11 to 12 epoch changes | `make test` (`stream_skew1`, `stream_skew16`) |
 | Offline handshake: answer to a request that can't be taken | next cycle | next cycle, every denial reason | `make test` (`offline_deny_modes`) |
 | Offline handshake: drain and flush timeouts | a deny, no fault, the core keeps running | a deny exactly 2^k + 1 cycles after each wait began, no fault | `make test` (`offline_deny_timeout`) |
-| Partner's reads while a core goes offline with a slow device read outstanding | never stalled by the offline core | 197 R beats taken while the device read waited, longest gap 110 cycles, 19 cycles during the isolation | `make test` (`offline_dirty_device`) |
-| Clock, ASAP7 slow corner, synthesized netlist | 450 MHz (2.222 ns) | missed by 104.1 ps at 140 endpoints of 79,950, all in the gate's AW register slice, whose RTL is unchanged since it met by 13.5 ps (319,297 cells, 64 macros; see the known issues) | `make synth` |
-| Layout, ASAP7, 450 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | on the release 1.0 RTL: 15 of 15 runs pass at full size (every unit of the pair and the top, the whole gate and its five units), worst setup slack 310.5 ps (`cpo_gate`, WC), worst hold slack 19.7 ps (`cpo_gate`, BC). The four units changed by the offline handshake, laid out again: 4 of 4 pass, worst setup slack 690.6 ps (`cpo_regs`, WC), worst hold slack 21.9 ps (`cpo_rep`, BC). Every net routed, 0 DRC | `make pnr` (`pnr-cpo_seq`, `pnr-cpo_regs`, `pnr-cpo_align`, `pnr-cpo_rep`) |
-| Synthesized full-size netlist equal to the RTL | proved | proved whole on the release 1.0 RTL; not run since | `make equiv-synth` |
-| Routed netlists equal to the RTL | every routed netlist proved | 15 of 15 proved on the release 1.0 RTL; not run since | `make equiv-pnr` |
-| Top-level test on the synthesized netlist | passes | `rollback_recover` passed on seeds 1, 2 and 3 on the release 1.0 RTL; not run since, because the synthesized netlist misses the clock | `make gls-top` |
-| Synthesized netlist leaving reset from X | every control output known | none unknown on the release 1.0 RTL; not run since, for the same reason | `make gls-reset` |
-| Line and branch coverage of the Chirripo-DCLS RTL | 90% each | 99.3% of lines, 99.0% of branches, 21 of 21 test plan cover points, 79 of 80 checker cover points (the missed one listed with its reason) | `make coverage` |
-| Planted faults | 30 per block, each killed, proved equal or one of two waivers | 60 of 60: Chirripo-DCLS 23 killed, 5 proved equal, 2 waived; logic BIST controller 23 killed, 7 proved equal, none waived | `make mutants` |
-| Formal proofs in CI | every task passes at its stated depth | 15 of 15 tasks pass: Chirripo-DCLS 10 (the commit proof and the sequencer's three proofs, its offline proof included, unbounded, the gate's line, write, read and reset checks and the commit's word checks bounded at the depths in `doc/formal.rst`) and the logic BIST controller's 5 | `make formal` |
-| CI, fresh clone, empty HOME, 8 cores | about 30 minutes | 61 minutes, with the 2-core run below sharing two of the cores (every step passed but coverage, whose exclusions no longer fitted the RTL after the offline handshake; fixed since, and coverage passed when run again on that build) | `.ci/run` |
-| CI, the same, restricted to 2 cores | under 120 minutes, CI's limit | 95 minutes, with the 8-core run on the same machine for its first 43 minutes (the same step failed, for the same reason, fixed since) | `taskset -c 6,7 .ci/run` |
+| Partner's reads while a core goes offline with a slow device read outstanding | never stalled by the offline core | 197 R beats taken while the device read waited, longest gap 110 cycles, 47 cycles during the isolation | `make test` (`offline_dirty_device`) |
+| Clock, ASAP7 slow corner, full-size synthesized netlist | 450 MHz (2.222 ns) | met, worst slack 149.1 ps, no failing endpoint of 81,579 (314,323 cells, 64 macros) | `make synth` |
+| The same at high effort | 450 MHz | met, worst slack 148.2 ps (310,874 cells) | `make synth SYNTH_EFFORT=high` |
+| Synthesis tool's layout estimate of the whole top | 450 MHz | met with 172 ps (medium effort) and 55 ps (high effort); three paths that cross a unit's port show less than 100 ps in the estimate's share of them, the worst -21.1 ps (see the known issues) | `make synth`, `make synth SYNTH_EFFORT=high` |
+| Layout, ASAP7, 450 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 17 of 17 runs pass at full size: every unit of the pair and the top, the whole gate and its five units, and the pair and the top whole (353,708 cells and 64 macros for the top). Every net routed, 0 DRC, worst setup slack 405.9 ps (`cpo_gate_read`, WC), worst hold slack 19.2 ps (`cpo_pair`, BC) (per run in the table below) | `make pnr` |
+| Synthesized full-size netlist equal to the RTL | proved | proved whole, 64 macros compared at their pins, in 120 s | `make equiv-synth` |
+| Routed netlists equal to the RTL | every routed netlist proved | @@EQUIV_PNR@@ | `make equiv-pnr` |
+| Top-level test on the synthesized netlist | passes | `rollback_recover` passed on seeds 1, 2 and 3 | `make gls-top` |
+| Synthesized netlist leaving reset from X | every control output known | none unknown | `make gls-reset` |
+| Self-checking tests | every test passes | @@TESTS@@ | `make test` |
+| Line and branch coverage of the Chirripo-DCLS RTL | 90% each | @@COV_MAIN@@ | `make coverage` |
+| Planted faults | 30 per block, each killed, proved equal or one of two waivers | @@MUTANTS@@ | `make mutants` |
+| Formal proofs in CI | every task passes at its stated depth | @@FORMAL@@ | `make formal` |
+| CI, fresh clone, empty HOME, 8 cores | about 30 minutes | @@CI8@@ | `.ci/run` |
+| CI, the same, restricted to 2 cores | under 120 minutes, CI's limit | @@CI2@@ | `taskset -c 0,1 .ci/run` |
+
+Layout runs, one a row, all at 450 MHz with the constraints of `syn/cpo_top.sdc` (the logic BIST
+controller with its own, which give the same port delays). Slack is in picoseconds, the wall
+time in seconds of the router's flow. Every unit of the pair and the top is laid out alone at
+full size, the whole gate and its five units as well, and the pair and the top whole.
+
+| Run | Cells | Macros | Area um2 | Nets routed | DRC | Setup WC | Setup BC | Hold WC | Hold BC | Wall s | Measured by |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `cpo_sync` | 101 | 0 | 14.9 | 119 of 119 | 0 | 1,549.8 | 1,666.3 | 54.2 | 23.7 | 144 | `make pnr-cpo_sync` |
+| `cpo_seq` | 998 | 0 | 120.4 | 1,079 of 1,079 | 0 | 1,104.7 | 1,230.4 | 45.6 | 26.0 | 62 | `make pnr-cpo_seq` |
+| `cpo_cmp` | 1,478 | 0 | 159.7 | 2,183 of 2,183 | 0 | 1,093.0 | 1,442.4 | 37.8 | 25.3 | 49 | `make pnr-cpo_cmp` |
+| `cpo_axi_mux` | 4,617 | 0 | 580.5 | 5,341 of 5,341 | 0 | 945.9 | 1,143.9 | 41.1 | 26.5 | 55 | `make pnr-cpo_axi_mux` |
+| `cpo_ckpt` | 5,825 | 4 | 3,617.4 | 6,350 of 6,350 | 0 | 1,009.9 | 1,246.7 | 38.7 | 25.2 | 61 | `make pnr-cpo_ckpt` |
+| `cpo_regs` | 6,596 | 0 | 873.1 | 6,797 of 6,797 | 0 | 675.2 | 1,139.5 | 36.5 | 28.2 | 63 | `make pnr-cpo_regs` |
+| `cpo_align` | 7,031 | 0 | 967.2 | 7,463 of 7,463 | 0 | 1,221.3 | 1,278.9 | 47.2 | 27.3 | 69 | `make pnr-cpo_align` |
+| `cpo_log` | 11,971 | 0 | 1,640.9 | 12,422 of 12,422 | 0 | 1,108.4 | 1,244.2 | 23.1 | 20.0 | 76 | `make pnr-cpo_log` |
+| `cpo_gate_dev` | 435 | 0 | 50.9 | 521 of 521 | 0 | 1,126.8 | 1,236.0 | 49.9 | 34.4 | 57 | `make pnr-cpo_gate_dev` |
+| `cpo_gate_intake` | 2,764 | 0 | 282.5 | 2,999 of 2,999 | 0 | 1,028.3 | 1,187.6 | 50.4 | 32.4 | 74 | `make pnr-cpo_gate_intake` |
+| `cpo_gate_read` | 26,429 | 0 | 2,923.0 | 35,794 of 35,794 | 0 | 405.9 | 903.7 | 33.9 | 29.1 | 96 | `make pnr-cpo_gate_read` |
+| `cpo_gate_drain` | 11,834 | 0 | 1,700.1 | 12,486 of 12,486 | 0 | 1,029.2 | 1,191.5 | 39.3 | 22.1 | 84 | `make pnr-cpo_gate_drain` |
+| `cpo_gate_fwd` | 25,637 | 0 | 3,380.7 | 27,590 of 27,590 | 0 | 578.2 | 963.0 | 40.6 | 32.2 | 141 | `make pnr-cpo_gate_fwd` |
+| `cpo_rep` | 48,658 | 8 | 7,132.6 | 51,919 of 51,919 | 0 | 888.4 | 1,120.8 | 31.8 | 20.8 | 119 | `make pnr-cpo_rep` |
+| `cpo_gate` | 93,066 | 20 | 18,412.9 | 95,491 of 95,491 | 0 | 745.6 | 1,060.3 | 28.7 | 20.4 | 307 | `make pnr-cpo_gate` |
+| `cpo_pair` | 174,176 | 32 | 32,794.9 | 179,224 of 179,224 | 0 | 682.4 | 1,191.4 | 34.2 | 19.2 | 317 | `make pnr-cpo_pair` |
+| `cpo_top` | 353,708 | 64 | 66,351.7 | 363,427 of 363,427 | 0 | 681.9 | 1,089.5 | 33.4 | 20.1 | 703 | `make pnr-cpo_top` |
+| `cpo_bist_top` | 24,366 | 0 | 3,490.6 | 24,914 of 24,914 | 0 | 721.8 | 1,292.8 | 37.0 | 22.2 | 105 | `make pnr-cpo_bist_top` |
 
 ### Logic BIST controller
 
@@ -179,11 +215,15 @@ service process, so Verilator compiles it as several small functions. A new test
 | Shift stalls at divider 1, deterministic mode, first beat 256 cycles after its address, then a beat a cycle | none after the first step | 0 stalls, with 0 and 6 initialization steps | `make test` (`bist.no_stall`) |
 | Pattern phase time | at most PATTERNS x ((INIT + LENGTH + P) x DIVIDER + 2 x SETTLE + 4) cycles | exactly PATTERNS x ((INIT + LENGTH + P) x DIVIDER + 2 x SETTLE + PULSES) in every test without stalls, for example 8,206 of a budget of 8,212 at length 4,096 and 975 of 984 at divider 16 | `make test` (`bist.pattern_time` and every pattern test) |
 | Exit reset of the core under test | 32 cycles with its clock running | 32 cycles in every test that entered test mode | `make test` (every BIST test) |
-| Clock, ASAP7 slow corner, synthesized netlist | 450 MHz (2.222 ns) | met, worst slack 398.6 ps, no failing endpoint of 6,492 | `make synth-bist` |
-| Size | near or under 40,000 cells, to be laid out whole | 22,924 cells, 6,140 flops | `make synth-bist` |
-| Layout, laid out whole, ASAP7, 450 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | 24,250 cells, every net routed, 0 DRC, worst setup slack 739.9 ps (WC), worst hold slack 25.0 ps (BC) | `make pnr` (`pnr-cpo_bist_top`) |
-| Self-checking tests | every test passes | 52 of 52 in the team simulator and in Verilator, 12 of 12 in Icarus | `make test` (`test-bist-*`) |
-| Cluster tests of both blocks | every test passes | 5 of 5 in the team simulator and in Verilator, 1 of 1 in Icarus | `make test` (`test-cluster-*`) |
+| Clock, ASAP7 slow corner, synthesized netlist | 450 MHz (2.222 ns) | met, worst slack 398.6 ps, no failing endpoint of 6,493, layout estimate 265.7 ps | `make synth-bist` |
+| Size | near or under 40,000 cells, to be laid out whole | 22,975 cells, 6,141 flops | `make synth-bist` |
+| Layout, laid out whole, ASAP7, 450 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | 24,366 cells, every net routed, 0 DRC, worst setup slack 721.8 ps (WC), worst hold slack 22.2 ps (BC) | `make pnr-cpo_bist_top` |
+| Synthesized and routed netlists equal to the RTL | proved | both proved, in 6 s and 9 s | `make equiv-bist-synth`, `make equiv-pnr-cpo_bist_top` |
+| A test on the synthesized netlist that goes offline, runs a deterministic test with two pulses and returns the core | passes | `pulses2` passed, and so did every other of the 56 tests | `make gls-bist` |
+| Synthesized netlist leaving reset from X | every control output known | all 12 control outputs (283 bits) known and at their specified values | `make gls-bist-reset` |
+| Self-checking tests | every test passes | @@BIST_TESTS@@ | `make test` (`test-bist-*`) |
+| Cluster tests of both blocks | every test passes | @@CLUSTER_TESTS@@ | `make test` (`test-cluster-*`) |
+| Line and branch coverage of the logic BIST RTL | 90% each | @@COV_BIST@@ | `make coverage` |
 | Proofs | every task passes | 5 of 5: the handshake, the exit reset and the clamps of cores not under test unbounded (PDR), the busy-time bound unbounded by 3-induction at small settings, and the release cover | `make formal` (`formal-bist`) |
 
 ## Known issues
@@ -191,22 +231,30 @@ service process, so Verilator compiles it as several small functions. A new test
 Each line names what does not work or is not shown, and why. No test fails today, so every
 known-issues list (`dv/tests/known_issues.txt`, `dv/unit/gate/known_issues.txt`,
 `dv/bist/known_issues.txt`, `dv/cluster/known_issues.txt`) is empty. No known fault corrupts
-data or hangs a pair whose cores keep the core contract.
+data or hangs a pair whose cores keep the core contract, or a test of the logic BIST
+controller.
 
-- The full-size synthesized netlist misses 450 MHz by 104.1 ps at the slow corner. Every
-  failing endpoint is a payload flop of the gate's AW register slice, whose load enable runs
-  from the slice's address through the intake's acceptance and drives about 70 flops through
-  one gate. The gate's RTL has not changed since a run that met by 13.5 ps with 83.1 ps on
-  these paths, and a run at high effort missed by 87.5 ps on another unchanged path, so the
-  full-size result moves by about 100 ps with changes elsewhere. The path has not been
-  restructured in the RTL, the netlist sign-off (equivalence and gate-level runs) has not been
-  run again, and the synthesis tool's layout estimate of the whole top misses by 20.8 ps on
-  paths between units (`doc/synthesis.rst`).
-- The units changed by the offline handshake were laid out again and pass, but their routed
-  netlists have not been proved equal to the RTL (`doc/layout.rst`).
-- The pair and the top are not laid out whole, so the wires between units are not timed after
-  layout. No routed netlist has been simulated at gate level; the gate-level tests run on the
-  synthesized netlist (`doc/layout.rst`, `doc/signoff.rst`).
+- The synthesis tool's layout estimate gives each kept unit a share of every path that crosses
+  its ports. Such paths keep less than 100 ps in that share, the worst at -21.1 ps: flops of
+  the gate at its outputs toward the sequencer, the register file and the multiplexer
+  (`s_axi_rvalid`, `gate_empty`, and in a longer listing `gate_write_error`,
+  `gate_prot_error` and `s_axi_bvalid`, -14 to -21 ps), the gate's AW outputs into the top's
+  ports (-8.9 ps), the multiplexer's AR slice into the gate (10.9 ps) and the log's
+  `log_room` into the gate (41.4 ps). The estimate of the whole top meets the clock, as do the
+  netlist and the layout of the whole top, but these paths have not been moved in the RTL. A
+  flop at the far side's inputs would close the first group. An output slice after the gate's
+  pass and drain selection closes the AW path but adds a cycle to split-mode writes, and with
+  it `selftest_stuck_lane` failed (see the next item) (`doc/synthesis.rst`).
+- `cpo_seq` does not ignore a comparator self-test miss once the pair is in fault mode. With the
+  gate's AW and W outputs a cycle later (a trial, not this release), two misses of
+  `selftest_stuck_lane` fell in consecutive cycles, so the fault event lasted two cycles,
+  FAULT_COUNT read 2 and the fault pulse check fired. The released RTL passes that test on all
+  its seeds.
+- Each fault output keeps its two rails in two flops only because both registers carry the
+  `keep` attribute. A synthesis run that ignores the attribute joins them into one flop and an
+  inverter, and the equivalence proofs do not notice, because they allow joined flops.
+- No routed netlist has been simulated at gate level. The gate-level tests run on the
+  synthesized netlists (`doc/signoff.rst`).
 - The gate's proofs are bounded and run at 4 lines. In CI the byte-level write checks run to a
   depth of 7 cycles and the read checks to 9, which reach no commit, because a depth of 14
   takes hours a task. Only the line-level checks (depth 16) reach a commit, the drain of its
@@ -230,6 +278,9 @@ data or hangs a pair whose cores keep the core contract.
 - The state port carries no tag, so a state-read response that a core returns more than 4
   cycles after a fault can be taken as the answer to a read of the next compare. Only a core
   that breaks the state port's latency in the core contract can cause this.
+- The mismatch of a retire beat is flagged at skew + 2 cycles. A trial that flagged it at
+  skew + 3, which the target allows, broke the device-read replay of `device_compare_replay`,
+  so the replay relies on the cycle that the design has today.
 - The specification does not give the cycle in which the primary's drain request rises,
   relative to `fault_o`, when a rollback turns into a fault at the retry limit, so
   `fault_discard_reads` checks only that it rises first. The reference model discards the open
@@ -239,15 +290,13 @@ data or hangs a pair whose cores keep the core contract.
 - `c_commit_cancel`, the checker cover point of a mismatch flagged between a matching compare
   and its commit, is reached by `cover_commit_cancel` in the team simulator but missed by the
   Verilator run that coverage counts, so it is listed in `dv/coverage/known_misses`.
+- Coverage counts a checker's cover point by its label, so the copies of a point in a
+  `generate` loop (for example `c_result` of the logic BIST controller) count as one, hit if
+  any copy is hit. The cluster testbench's runs are not counted.
 - A full CI run takes longer than the half-hour aim on 8 cores (see the results above). The team
-  simulator's top-level runs, the Verilator builds and the planted faults take most of it. On 2
-  cores the proof task `commit_words` took 502 s of its 600 s limit.
+  simulator's top-level runs, the Verilator builds and the planted faults take most of it.
 - Random tests, `mismatch_lanes` and `fault_discard_reads` run on two or three fixed seeds, and
-  every other test on seed 1. Icarus runs only the smoke list in `dv/tests/smoke.txt`.
-- The logic BIST controller's netlists have not been proved equal to the RTL, and no gate-level
-  run has been made of it. Its line and branch coverage is
-  collected by the Verilator runs but not yet judged by `make coverage`, and its port checker's
-  cover point of the one-cycle COMPARE step (seen only through a STATUS read) is never hit.
+  every other test on seed 1. Icarus runs only the smoke lists.
 - The busy-time bound of the logic BIST controller is proved only at small settings (LENGTH 16,
   at most 2 patterns, divider 2), and no proof covers a reset in the middle of a test.
 - An offline request during the post-exit drain of its pair can't complete a flush with dirty
