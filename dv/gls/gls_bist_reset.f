@@ -1,2 +1,3 @@
 +incdir+rtl
++incdir+dv/gls
 dv/gls/gls_bist_reset.sv

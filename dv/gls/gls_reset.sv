@@ -212,52 +212,10 @@ module gls_reset;
     end
   endtask
 
-  // Check each cycle once the rising edge has settled
-  task automatic run_checked(input integer cycles);
-    integer index;
-    begin
-      for (index = 0; index < cycles; index = index + 1) begin
-        @(posedge clk);
-        #4;
-        check_outputs;
-        cycle = cycle + 1;
-      end
-    end
-  endtask
+  `include "gls_reset_run.svh"
 
-  initial begin : main
-    integer index;
-    errors = 0;
-    cycle = 0;
-    check_apb = 1'b0;
-    in_reset = 1'b1;
-    for (index = 0; index < OUTPUTS; index = index + 1) reported[index] = 1'b0;
-    rst_n = 1'b0;
-
-    // Hold reset with every other input unknown
-    phase = "reset, inputs X";
-    $display("gls_reset: %0s for %0d cycles", phase, UNKNOWN_INPUT_CYCLES);
-    run_checked(UNKNOWN_INPUT_CYCLES);
-
-    // Hold reset with idle handshakes
-    phase = "reset, inputs idle";
-    $display("gls_reset: %0s for %0d cycles", phase, QUIET_RESET_CYCLES);
-    @(negedge clk);
-    quiet_inputs;
-    check_apb = 1'b1;
-    run_checked(QUIET_RESET_CYCLES);
-
-    // Leave reset with idle handshakes
-    phase = "after reset";
-    $display("gls_reset: %0s for %0d cycles", phase, OPEN_CYCLES);
-    @(negedge clk);
-    rst_n = 1'b1;
-    in_reset = 1'b0;
-    cycle = 0;
-    run_checked(OPEN_CYCLES);
-
-    if (errors == 0) $display("PASS gls_reset");
-    else $error("FAIL gls_reset: %0d output checks saw X or a wrong reset value", errors);
+  initial begin
+    run_reset_phases("gls_reset", 0);
     $finish;
   end
 
