@@ -175,8 +175,9 @@ the run's synthesis as hints.
      - Proved
      - In 62 s, with its 32 macros compared at their pins
    * - ``make equiv-pnr-cpo_top``
-     - @@TOP_RESULT@@
-     - @@TOP_FIGURES@@
+     - Proved
+     - The whole top's routed netlist, 353,708 cells with its 64 macros compared at their
+       pins, in 124 s
    * - ``make gls-top``
      - Passed
      - ``rollback_recover`` with seeds 1, 2 and 3 (23 s, 29 s and 23 s)
