@@ -172,7 +172,7 @@ test list gives a test its own seeds.
 | Synthesis tool's layout estimate of the whole top | 450 MHz | met with 172 ps (medium effort) and 55 ps (high effort); three paths that cross a unit's port show less than 100 ps in the estimate's share of them, the worst -21.1 ps (see the known issues) | `make synth`, `make synth SYNTH_EFFORT=high` |
 | Layout, ASAP7, 450 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 17 of 17 runs pass at full size: every unit of the pair and the top, the whole gate and its five units, and the pair and the top whole (353,708 cells and 64 macros for the top). Every net routed, 0 DRC, worst setup slack 405.9 ps (`cpo_gate_read`, WC), worst hold slack 19.2 ps (`cpo_pair`, BC) (per run in the table below) | `make pnr` |
 | Synthesized full-size netlist equal to the RTL | proved | proved whole, 64 macros compared at their pins, in 120 s | `make equiv-synth` |
-| Routed netlists equal to the RTL | every routed netlist proved | @@EQUIV_PNR@@ | `make equiv-pnr` |
+| Routed netlists equal to the RTL | every routed netlist proved | 17 of 17 proved, the whole pair (62 s) and the whole top (124 s) included, and the logic BIST controller's as well | `make equiv-pnr` |
 | Top-level test on the synthesized netlist | passes | `rollback_recover` passed on seeds 1, 2 and 3 | `make gls-top` |
 | Synthesized netlist leaving reset from X | every control output known | none unknown | `make gls-reset` |
 | Self-checking tests | every test passes | @@TESTS@@ | `make test` |
