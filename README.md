@@ -175,12 +175,12 @@ test list gives a test its own seeds.
 | Routed netlists equal to the RTL | every routed netlist proved | 17 of 17 proved, the whole pair (62 s) and the whole top (124 s) included, and the logic BIST controller's as well | `make equiv-pnr` |
 | Top-level test on the synthesized netlist | passes | `rollback_recover` passed on seeds 1, 2 and 3 | `make gls-top` |
 | Synthesized netlist leaving reset from X | every control output known | none unknown | `make gls-reset` |
-| Self-checking tests | every test passes | @@TESTS@@ | `make test` |
-| Line and branch coverage of the Chirripo-DCLS RTL | 90% each | @@COV_MAIN@@ | `make coverage` |
-| Planted faults | 30 per block, each killed, proved equal or one of two waivers | @@MUTANTS@@ | `make mutants` |
-| Formal proofs in CI | every task passes at its stated depth | @@FORMAL@@ | `make formal` |
-| CI, fresh clone, empty HOME, 8 cores | about 30 minutes | @@CI8@@ | `.ci/run` |
-| CI, the same, restricted to 2 cores | under 120 minutes, CI's limit | @@CI2@@ | `taskset -c 0,1 .ci/run` |
+| Self-checking tests | every test passes | Chirripo-DCLS: 93 of 93 top-level runs in the team simulator and in Verilator, 46 of 46 gate-unit runs in both, 7 of 7 in Icarus and 2 of 2 runs on planted-fault copies | `make test` |
+| Line and branch coverage of the Chirripo-DCLS RTL | 90% each | not yet measured on this release's RTL | `make coverage` |
+| Planted faults | 30 per block, each killed, proved equal or one of two waivers | not yet run on this release's RTL as a whole | `make mutants` |
+| Formal proofs in CI | every task passes at its stated depth | not yet run on this release's RTL as a whole | `make formal` |
+| CI, fresh clone, empty HOME, 8 cores | about 30 minutes | not yet measured on this release's RTL | `.ci/run` |
+| CI, the same, restricted to 2 cores | under 120 minutes, CI's limit | not yet measured on this release's RTL | `taskset -c 0,1 .ci/run` |
 
 Layout runs, one a row, all at 450 MHz with the constraints of `syn/cpo_top.sdc` (the logic BIST
 controller with its own, which give the same port delays). Slack is in picoseconds, the wall
@@ -221,9 +221,9 @@ full size, the whole gate and its five units as well, and the pair and the top w
 | Synthesized and routed netlists equal to the RTL | proved | both proved, in 6 s and 9 s | `make equiv-bist-synth`, `make equiv-pnr-cpo_bist_top` |
 | A test on the synthesized netlist that goes offline, runs a deterministic test with two pulses and returns the core | passes | `pulses2` passed, and so did every other of the 56 tests | `make gls-bist` |
 | Synthesized netlist leaving reset from X | every control output known | all 12 control outputs (283 bits) known and at their specified values | `make gls-bist-reset` |
-| Self-checking tests | every test passes | @@BIST_TESTS@@ | `make test` (`test-bist-*`) |
-| Cluster tests of both blocks | every test passes | @@CLUSTER_TESTS@@ | `make test` (`test-cluster-*`) |
-| Line and branch coverage of the logic BIST RTL | 90% each | @@COV_BIST@@ | `make coverage` |
+| Self-checking tests | every test passes | 56 of 56 in the team simulator and in Verilator, 12 of 12 in Icarus | `make test` (`test-bist-*`) |
+| Cluster tests of both blocks | every test passes | 5 of 5 in the team simulator and in Verilator, 1 of 1 in Icarus | `make test` (`test-cluster-*`) |
+| Line and branch coverage of the logic BIST RTL | 90% each | not yet measured on this release's RTL | `make coverage` |
 | Proofs | every task passes | 5 of 5: the handshake, the exit reset and the clamps of cores not under test unbounded (PDR), the busy-time bound unbounded by 3-induction at small settings, and the release cover | `make formal` (`formal-bist`) |
 
 ## Known issues
