@@ -129,7 +129,7 @@ each block's checker list (``dv/sva/sva.f`` and ``dv/sva/bist_sva.f``), and the 
 by reading the plan file, so a new point is judged as soon as it is written. A point that is
 never hit fails the target unless its label is listed in ``dv/coverage/known_misses``, one a
 line with the reason. A point that is missing from the data, or a checker point written
-without a label, also fails it. One point is listed today, ``c_commit_cancel`` (see below).
+without a label, also fails it. No point is listed today.
 
 The hazard paths below are reached only by the tests named beside them, which sweep their
 stimulus a cycle at a time across the window in which the point can fire.
@@ -159,9 +159,10 @@ stimulus a cycle at a time across the window in which the point can fire.
 
 ``cover_commit_cancel`` sweeps the device latency and delays the exit request a cycle at a
 time, because the flag must land in the one cycle between a matching compare and its commit,
-and that cycle moves with the program's state at each exit. In the team simulator the sweep
-reaches ``c_commit_cancel`` once, but the Verilator run of the same sweep misses it, so the
-point is listed in ``dv/coverage/known_misses`` with that reason.
+and that cycle moves with the program's state at each exit. On the RTL of release 1.1 the
+Verilator run of the sweep reaches ``c_commit_cancel``. Earlier RTL moved the window so that
+only the team simulator's run reached it, and the point was then listed as a known miss. A
+change that moves the window again can make ``make coverage`` fail on this point.
 
 Note that ``c_restore_latched`` needs a rollback flush that ends in the cycle after the
 cores see it. The core models take 64 cycles, so ``cover_restore_latched`` lets both cores of
@@ -218,10 +219,10 @@ Results
 Chirripo-DCLS
 ~~~~~~~~~~~~~
 
-The figures below were measured with ``make coverage`` in a fresh clone on 8 cores, on the
-Verilator runs of ``make test`` that it reuses, one seed per test except where the test list
-names more, on the RTL with the offline handshake. Every one of the 139 top-level and gate runs
-passed and gave data.
+The figures below were measured with ``make coverage`` in CI (``.ci/run`` in a fresh clone,
+restricted to 2 cores), on the Verilator runs of ``make test`` that it reuses, one seed per test
+except where the test list names more, on the RTL of release 1.1. Every one of the 139
+top-level and gate runs passed and gave data.
 Each unit includes the modules that only it instantiates (``cpo_rep`` holds the delay lines,
 the checker's responder and the retire signatures), and the shared row holds the AXI
 multiplexer, register slice, FIFO, RAM wrappers, synchronizer and priority picker.
@@ -240,14 +241,14 @@ multiplexer, register slice, FIFO, RAM wrappers, synchronizer and priority picke
      - 63 of 63 (100%)
      - 53 of 55 (96.4%)
    * - ``cpo_rep``
-     - 129 of 129 (100%)
-     - 169 of 169 (100%)
+     - 102 of 102 (100%)
+     - 149 of 149 (100%)
    * - ``cpo_cmp``
      - 48 of 48 (100%)
      - 45 of 45 (100%)
    * - ``cpo_gate``
-     - 184 of 188 (97.9%)
-     - 262 of 265 (98.9%)
+     - 221 of 225 (98.2%)
+     - 294 of 297 (99%)
    * - ``cpo_ckpt``
      - 103 of 103 (100%)
      - 83 of 83 (100%)
@@ -259,33 +260,28 @@ multiplexer, register slice, FIFO, RAM wrappers, synchronizer and priority picke
      - 105 of 106 (99.1%)
    * - Shared
      - 32 of 32 (100%)
-     - 67 of 67 (100%)
+     - 68 of 68 (100%)
    * - Total
-     - 984 of 991 (99.3%)
-     - 991 of 1,001 (99.0%)
+     - 994 of 1,001 (99.3%)
+     - 1,004 of 1,014 (99%)
 
-Seven lines were excluded. All 21 cover points of the test plan were hit, and 79 of the 80
-cover points of the bound checkers, the one missed being ``c_commit_cancel`` (see above).
-A later run of ``make test-bist-verilator coverage`` on 6 cores, on the same RTL, gave the
-same totals.
+Seven lines were excluded. All 21 cover points of the test plan were hit, and all 80 cover
+points of the bound checkers, ``c_commit_cancel`` included.
 The misses left, as the report lists them, are the branch of the log after a diverged replay
 (``cpo_log.v`` 531 to 533) and two other log branches (568 and 621), the clamp of more than
 seven pending protection errors and a watermark that converts to zero lines (``cpo_gate.v``
-956 and 885), a wrapping burst in the gate's forwarding (``cpo_gate_fwd.v`` 365), two
+1064 and 993), a wrapping burst in the gate's forwarding (``cpo_gate_fwd.v`` 449), two
 waits for a free state port (``cpo_align.v`` 323 and 334), one branch of the protocol-error
-counter (``cpo_regs.v`` 545) and one branch of the sequencer (``cpo_seq.v``).
+counter (``cpo_regs.v`` 550) and one branch of the sequencer (``cpo_seq.v`` 762).
 
-The report step took under a minute, because the runs of ``make test`` were reused. Building
-and running the coverage builds alone took 10 minutes on 8 cores.
+The report step took 9 s, because the runs of ``make test`` were reused.
 
 Logic BIST controller
 ~~~~~~~~~~~~~~~~~~~~~
 
-The figures below were measured with ``make test-bist-verilator coverage`` on 6 cores
-(``JOBS=4``), on the Verilator runs of ``test-bist-verilator`` that coverage reuses, seed 1,
-and again with ``make coverage`` from an empty build folder.
-Of the 56 runs, 55 passed and gave data, and the run of ``abort_compare``, a known issue, was
-left out.
+The figures below were measured by the same run of ``make coverage``, on the Verilator runs of
+``test-bist-verilator`` that coverage reuses, seed 1. Every one of the 56 runs passed and gave
+data.
 
 .. list-table::
    :header-rows: 1
@@ -319,8 +315,7 @@ left out.
      - 499 of 499 (100%)
      - 327 of 327 (100%)
 
-Three lines were excluded. Of the 40 cover points of the test plan, 39 were hit, the one missed
-being ``c_abort_compare`` (see `Logic BIST controller test plan`_). All 39 cover points of
+Three lines were excluded. All 40 cover points of the test plan and all 39 cover points of
 the bound checkers were hit. Before the new tests and exclusions, the same runs reached
 499 of 502 lines and 327 of 329 branches, the misses being the two ``default`` arms now
 excluded, and missed ``c_step_compare``.
