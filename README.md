@@ -169,18 +169,18 @@ test list gives a test its own seeds.
 | Partner's reads while a core goes offline with a slow device read outstanding | never stalled by the offline core | 197 R beats taken while the device read waited, longest gap 110 cycles, 47 cycles during the isolation | `make test` (`offline_dirty_device`) |
 | Clock, ASAP7 slow corner, full-size synthesized netlist | 450 MHz (2.222 ns) | met, worst slack 149.1 ps, no failing endpoint of 81,579 (314,323 cells, 64 macros) | `make synth` |
 | The same at high effort | 450 MHz | met, worst slack 148.2 ps (310,874 cells) | `make synth SYNTH_EFFORT=high` |
-| Synthesis tool's layout estimate of the whole top | 450 MHz | met with 172 ps (medium effort) and 55 ps (high effort); three paths that cross a unit's port show less than 100 ps in the estimate's share of them, the worst -21.1 ps (see the known issues) | `make synth`, `make synth SYNTH_EFFORT=high` |
+| Synthesis tool's layout estimate of the whole top | 450 MHz | met with 172 ps (medium effort) and 55 ps (high effort); paths that cross a unit's port keep less than 100 ps in the estimate's share of them, the worst -21.1 ps (see the known issues) | `make synth`, `make synth SYNTH_EFFORT=high` |
 | Layout, ASAP7, 450 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 17 of 17 runs pass at full size: every unit of the pair and the top, the whole gate and its five units, and the pair and the top whole (353,708 cells and 64 macros for the top). Every net routed, 0 DRC, worst setup slack 405.9 ps (`cpo_gate_read`, WC), worst hold slack 19.2 ps (`cpo_pair`, BC) (per run in the table below) | `make pnr` |
 | Synthesized full-size netlist equal to the RTL | proved | proved whole, 64 macros compared at their pins, in 120 s | `make equiv-synth` |
 | Routed netlists equal to the RTL | every routed netlist proved | 17 of 17 proved, the whole pair (62 s) and the whole top (124 s) included, and the logic BIST controller's as well | `make equiv-pnr` |
 | Top-level test on the synthesized netlist | passes | `rollback_recover` passed on seeds 1, 2 and 3 | `make gls-top` |
 | Synthesized netlist leaving reset from X | every control output known | none unknown | `make gls-reset` |
 | Self-checking tests | every test passes | Chirripo-DCLS: 93 of 93 top-level runs in the team simulator and in Verilator, 46 of 46 gate-unit runs in both, 7 of 7 in Icarus and 2 of 2 runs on planted-fault copies | `make test` |
-| Line and branch coverage of the Chirripo-DCLS RTL | 90% each | not yet measured on this release's RTL | `make coverage` |
-| Planted faults | 30 per block, each killed, proved equal or one of two waivers | not yet run on this release's RTL as a whole | `make mutants` |
-| Formal proofs in CI | every task passes at its stated depth | not yet run on this release's RTL as a whole | `make formal` |
-| CI, fresh clone, empty HOME, 8 cores | about 30 minutes | not yet measured on this release's RTL | `.ci/run` |
-| CI, the same, restricted to 2 cores | under 120 minutes, CI's limit | not yet measured on this release's RTL | `taskset -c 0,1 .ci/run` |
+| Line and branch coverage of the Chirripo-DCLS RTL | 90% each | 99.3% of lines (994 of 1,001), 99.0% of branches (1,004 of 1,014), 21 of 21 test plan cover points, 80 of 80 checker cover points | `make coverage` |
+| Planted faults | 30 per block, each killed, proved equal or one of two waivers | 60 of 60: Chirripo-DCLS 23 killed, 5 proved equal, 2 waived; logic BIST controller 23 killed, 7 proved equal, none waived | `make mutants` |
+| Formal proofs in CI | every task passes at its stated depth | 15 of 15 tasks pass: Chirripo-DCLS 10 (the commit proof and the sequencer's three proofs, its offline proof included, unbounded, the gate's line, write, read and reset checks and the commit's word checks bounded at the depths in `doc/formal.rst`) and the logic BIST controller's 5 | `make formal` |
+| CI, fresh clone, empty HOME, 8 cores | about 30 minutes | 28 min 18 s, every step passing, with nothing else running | `.ci/run` |
+| CI, the same, restricted to 2 cores | under 120 minutes, CI's limit | 55 min 12 s, every step passing, with nothing else running on the machine (on the commit before the 8-core run's, which differs only in the known misses of coverage; its report passed again on that build with the new list) | `taskset -c 0,1 .ci/run` |
 
 Layout runs, one a row, all at 450 MHz with the constraints of `syn/cpo_top.sdc` (the logic BIST
 controller with its own, which give the same port delays). Slack is in picoseconds, the wall
@@ -223,7 +223,7 @@ full size, the whole gate and its five units as well, and the pair and the top w
 | Synthesized netlist leaving reset from X | every control output known | all 12 control outputs (283 bits) known and at their specified values | `make gls-bist-reset` |
 | Self-checking tests | every test passes | 56 of 56 in the team simulator and in Verilator, 12 of 12 in Icarus | `make test` (`test-bist-*`) |
 | Cluster tests of both blocks | every test passes | 5 of 5 in the team simulator and in Verilator, 1 of 1 in Icarus | `make test` (`test-cluster-*`) |
-| Line and branch coverage of the logic BIST RTL | 90% each | not yet measured on this release's RTL | `make coverage` |
+| Line and branch coverage of the logic BIST RTL | 90% each | 100% of lines (499) and branches (327), three lines excluded with their reasons, 40 of 40 test plan cover points (every result, an abort in every step, every mode, every divider, one and two pulses), 39 of 39 checker cover points | `make coverage` |
 | Proofs | every task passes | 5 of 5: the handshake, the exit reset and the clamps of cores not under test unbounded (PDR), the busy-time bound unbounded by 3-induction at small settings, and the release cover | `make formal` (`formal-bist`) |
 
 ## Known issues
@@ -288,13 +288,14 @@ controller.
   itself.
 - `selftest_stuck_lane` forces a flop inside the comparator, so it can't run on a netlist.
 - `c_commit_cancel`, the checker cover point of a mismatch flagged between a matching compare
-  and its commit, is reached by `cover_commit_cancel` in the team simulator but missed by the
-  Verilator run that coverage counts, so it is listed in `dv/coverage/known_misses`.
+  and its commit, has a one-cycle window that moves with the program's state. The Verilator
+  run of `cover_commit_cancel` reaches it on this RTL, but did not on earlier RTL, so a change
+  elsewhere can make `make coverage` fail on it.
 - Coverage counts a checker's cover point by its label, so the copies of a point in a
   `generate` loop (for example `c_result` of the logic BIST controller) count as one, hit if
   any copy is hit. The cluster testbench's runs are not counted.
-- A full CI run takes longer than the half-hour aim on 8 cores (see the results above). The team
-  simulator's top-level runs, the Verilator builds and the planted faults take most of it.
+- On 2 cores CI takes about 55 minutes of its 120-minute limit. The team simulator's top-level
+  runs, the Verilator builds and the planted faults take most of it.
 - Random tests, `mismatch_lanes` and `fault_discard_reads` run on two or three fixed seeds, and
   every other test on seed 1. Icarus runs only the smoke lists.
 - The busy-time bound of the logic BIST controller is proved only at small settings (LENGTH 16,
