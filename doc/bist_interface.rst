@@ -237,7 +237,8 @@ test runs these steps on core k, the CORE setting:
    * - ENTER (2)
      - ``core_test_mode`` and ``core_scan_en`` rise and ``core_clk_en``
        falls, all in one cycle (E0), 1 to 3 cycles after the ack is seen. The
-       clock stays gated for SETTLE cycles, E0 to E0 + SETTLE - 1.
+       clock stays gated for SETTLE cycles, E0 to E0 + SETTLE - 1, unless an
+       abort starts EXIT first.
    * - CHAIN (3)
      - The chain test, if MODE selects it (see `Chain test`_).
    * - LOAD (4)
@@ -464,14 +465,16 @@ Exit
 
 Every test that entered test mode leaves it through EXIT, whatever its
 result. Let X0 be the first cycle of EXIT. In X0 to X0 + 31,
-``core_test_mode`` is 0, ``core_scan_en`` 0, ``core_clk_en`` 1 and
-``core_reset`` 1, so the core is reset with its clock running. From X0 + 32
+``core_test_mode`` is 0, ``core_scan_en`` 0, ``core_clk_en`` 1,
+``core_scan_in`` 0 and ``core_reset`` 1, so the core is reset with its clock
+running. From X0 + 32
 ``core_reset`` is 0. ``offline_req[k]`` is low from X0 + 33. X0 is at most 4
 cycles after the cycle in which the result is fixed: the COMPARE cycle, the
 third cycle after the chain test's last strobe (when the chain check is
 final), the cycle in which an abort, an error response or a fetch timeout is
-taken. When several are fixed in one cycle, the end causes win over the
-compare and the chain check, in the order of `Meeting requests`_.
+taken. An ABORT is taken in the cycle of its write's access phase. When
+several are fixed in one cycle, the end causes win over the compare and the
+chain check, in the order of `Meeting requests`_.
 
 After ``offline_ack[k]`` is seen low and no burst is outstanding, busy falls
 within 3 cycles.
@@ -566,7 +569,9 @@ Meeting requests
        the controller still waits for the answer. If the answer comes first,
        ``offline_req`` falls within 2 cycles of it (an ack is released without
        entering test mode) and the test ends with result ABORTED. If the
-       offline timeout comes first, the test ends as OFFLINE_TIMEOUT.
+       offline timeout comes first, the test ends as OFFLINE_TIMEOUT. An
+       ABORT taken in the cycle in which ``offline_ack`` is seen counts as an
+       abort in ENTER.
    * - ABORT from ENTER to COMPARE, before the result is fixed
      - Result ABORTED. EXIT starts within 4 cycles, the fetch stops, and the
        test ends as described under `Exit`_.

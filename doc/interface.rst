@@ -717,7 +717,10 @@ A fatal fault, in any phase, sends the pair to ``CPO_PH_FAULT``. If the pair
 was in lock mode the open epoch is discarded. Both cores are held with
 ``drain_req`` high, the comparator and the lock are off, and the fault record
 is written (see `Faults`_). A queued mode request is dropped. The gate keeps
-draining committed lines.
+draining committed lines. A ``flush_req`` that is high at a fault stays high
+until that core's ``flush_ack``. A fault in ``CPO_PH_EN_COPY`` or
+``CPO_PH_EX_WRITE`` does not stop the state transfer under way, and the clear's
+writes follow its end.
 
 A fault during a checkpoint compare stops its state reads. A read already
 taken by a core is waited for until 4 cycles (the largest read latency) have
@@ -811,6 +814,11 @@ A write to MODE_REQ is a mode request. The pair has a queue one request deep.
   first, and its own checkpoint serves the trigger. An exit request queued
   while a checkpoint compares is served by that checkpoint when it matches, so
   the exit goes on from the commit without a second checkpoint.
+* An exit stays under way through the rollbacks of its checkpoint, and a
+  request queued meanwhile runs after it. A request taken in the cycle in
+  which the primary's ``drain_req`` rises for a checkpoint is queued. One
+  taken in the cycle before is handled as in steady lock mode, so an exit
+  then runs with that checkpoint.
 * A request that finds the queue full, the pair in fault mode, or a core of
   the pair offline, is refused with PSLVERR and counted in CNT_REFUSED. It has
   no other effect.
@@ -941,9 +949,11 @@ during the post-exit drain or a gate timeout. The pair enters ``CPO_PH_FAULT``
 and holds both cores with ``drain_req`` high as usual, but the offline core
 counts as drained. The fault does not wait for it or flush it, and its
 handshake goes on. The flush completes, ``offline_ack[c]`` rises and the
-release follows the table. The gate is in discard state in fault mode, so the
-write-backs of that flush are dropped, as is every write of the faulted pair
-until the fault-clear release (see `Discard state`_). If the pair is in ``CPO_PH_FAULT`` in cycle r + 1,
+release follows the table. If the pair faulted in lock mode, the gate is in
+discard state, so the write-backs of that flush are dropped, as is every write
+of the faulted pair until the fault-clear release (see `Discard state`_). After
+a fault taken in split mode or in an entry, the write-backs pass to the fabric
+once the gate is empty. If the pair is in ``CPO_PH_FAULT`` in cycle r + 1,
 ``core_drain_req[c]`` stays high and only ``core_flush_req[c]`` falls. A drain or
 flush timeout in fault mode ends the request with ``offline_deny[c]``, and
 ``core_drain_req[c]`` again stays high. Once the window has closed, a
@@ -982,13 +992,14 @@ later than cycle t + skew + 3.
      - Compared
    * - 0
      - ``CPO_LANE_AW``
-     - AW payload {id, addr, len, size, burst, lock, cache, prot}, while AWVALID
+     - AW payload {id, addr, len, size, burst, lock, cache, prot}, while either
+       core's AWVALID is high
    * - 1
      - ``CPO_LANE_W_DATA``
-     - W payload {data, strb, last}, while WVALID
+     - W payload {data, strb, last}, while either core's WVALID is high
    * - 2
      - ``CPO_LANE_AR``
-     - AR payload, while ARVALID
+     - AR payload, while either core's ARVALID is high
    * - 3
      - ``CPO_LANE_AWVALID``
      - AWVALID
@@ -1012,7 +1023,8 @@ later than cycle t + skew + 3.
      - ``flush_ack``
    * - 10
      - ``CPO_LANE_RETIRE``
-     - any slot valid, and the signature while valid
+     - any slot valid, and the signature while either core's retire beat is
+       valid
    * - 11
      - ``CPO_LANE_SELFTEST``
      - not a compared output, reads 0 in MISMATCH_LANE
@@ -1159,8 +1171,11 @@ with ARREADY low until the slot is free.
 Discard state
 ~~~~~~~~~~~~~
 
-From the start of a rollback until its release, and in fault mode, the gate is
-in discard state. Writes are answered with OKAY and dropped. A write burst
+From the start of a rollback until its release, and in fault mode after a
+fault taken in lock mode (from the entry release to the exit release), the gate
+is in discard state. After a fault taken in split mode or in an entry, writes
+pass as in split mode once the gate is empty, so a core's write-backs reach the
+fabric. Writes are answered with OKAY and dropped. A write burst
 belongs to the epoch, or to discard state, in which its AW was taken, and its
 later beats follow it. A burst taken before the discard therefore stores nothing,
 even if some of its beats arrive after the discard state ends. Normal reads are
@@ -1299,7 +1314,8 @@ Checkpoint triggers
 
 In lock mode a checkpoint is requested when any of these holds:
 
-* the primary has retired INTERVAL instructions since the last commit;
+* the primary has retired INTERVAL instructions since the last commit or
+  rollback;
 * the open epoch reaches the watermark or the open limit;
 * a device write has been accepted into the open epoch;
 * a held device read waits on lines of the open epoch;
@@ -1308,13 +1324,15 @@ In lock mode a checkpoint is requested when any of these holds:
   for 2^IDLE cycles (idle checkpoint);
 * an exit starts.
 
-No checkpoint starts while device-read log entries remain to be replayed.
+A trigger, once raised, is pending until a checkpoint or a rollback starts. No
+checkpoint starts while device-read log entries remain to be replayed.
 
 Retry limit
 ~~~~~~~~~~~
 
 The retry count is the number of rollbacks since the last commit. It clears at
-every commit and at entry. A rollback that would make it exceed RETRY_LIMIT
+every commit and at the entry release, so entry verify retries do not carry
+into lock mode. A rollback that would make it exceed RETRY_LIMIT
 becomes a fault with cause ``CPO_CAUSE_RETRY_LIMIT``, so RETRY_LIMIT = 0 makes
 the first mismatch fatal. Entry verify retries count against the same limit.
 
@@ -1338,7 +1356,8 @@ After a rollback the entries become a replay queue. Each device read from the
 pair is compared with the next entry. A match is answered from the log, after
 older reads of the same ID, without reaching the fabric. An address, size or ID
 that differs from the entry is a fatal fault with cause
-``CPO_CAUSE_REPLAY_DIVERGE``. A commit that finds replay entries unused is a
+``CPO_CAUSE_REPLAY_DIVERGE``. A replayed entry stays in the log, as an entry of
+the re-executed epoch, until the next commit. A commit that finds replay entries unused is a
 fatal fault with cause ``CPO_CAUSE_REPLAY_UNUSED``, because the device has
 already seen a read that the re-executed program did not repeat. Checkpoints
 wait while replay entries remain, so that check alone can't end a replay that
@@ -1395,7 +1414,8 @@ code in which the fault was detected.
      - ``CPO_CAUSE_RETRY_LIMIT``
      - a rollback would exceed the retry limit
      - [31] 1 if the last mismatch came from a checkpoint compare, then [9:0]
-       its first mismatching word. Lane flags are in MISMATCH_LANE.
+       its first mismatching word, otherwise 0. Lane flags are in
+       MISMATCH_LANE.
    * - 7
      - ``CPO_CAUSE_SELFTEST``
      - the comparator missed its own injection
@@ -1425,7 +1445,9 @@ Targets
 
 Every target holds over the whole run-time range. N is IMAGE_WORDS. "Waits"
 are the cycles in which some core of the pair has ``drain_req`` high with
-``drain_ack`` low, or ``flush_req`` high with ``flush_ack`` low.
+``drain_ack`` low, or ``flush_req`` high with ``flush_ack`` low. Each verify
+retry adds 2N to the entry budget, and a rollback in an exit's checkpoint adds
+its own rollback budget.
 
 .. list-table::
    :header-rows: 1
