@@ -86,6 +86,10 @@ module cpo_bist_seq (
     reg [TIMER_W-1:0] offline_mask_reg;
     reg [TIMER_W-1:0] fetch_mask_reg;
 
+    // Fetch end causes
+    reg fetch_error_reg;
+    reg fetch_expired_reg;
+
     // Waveform and fetch commands
     reg run_start_reg;
     reg run_start_next;
@@ -106,6 +110,7 @@ module cpo_bist_seq (
     wire deny_seen;
     wire answer_low;
     wire offline_expired;
+    wire wait_expired;
     wire fetch_expired;
     wire signature_match;
     wire [TIMER_W-1:0] mask_one;
@@ -114,7 +119,8 @@ module cpo_bist_seq (
     assign deny_seen = offline_deny[core_reg];
     assign answer_low = !ack_seen && !deny_seen;
     assign offline_expired = |(timer_reg & offline_mask_reg);
-    assign fetch_expired = |(timer_reg & fetch_mask_reg);
+    assign wait_expired = |(timer_reg & fetch_mask_reg);
+    assign fetch_expired = fetch_expired_reg;
     assign signature_match = (signature == act_expect);
     assign mask_one = {{(TIMER_W - 1) {1'b0}}, 1'b1};
 
@@ -135,11 +141,24 @@ module cpo_bist_seq (
         end
     end
 
+    // Hold the fetch causes for one cycle
+    // The abort arrives one cycle after its write, so the error response and the timeout are
+    // delayed to match. An abort written in the cycle before either then wins over it.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            fetch_error_reg   <= 1'b0;
+            fetch_expired_reg <= 1'b0;
+        end else begin
+            fetch_error_reg   <= fetch_on_reg && fetch_error;
+            fetch_expired_reg <= fetch_on_reg && wait_expired;
+        end
+    end
+
     // Pick the cause that fixes the result of a running test
     always @* begin
         end_now = 1'b1;
         end_result = `CPO_BIST_RES_NONE;
-        if (fetch_on_reg && fetch_error) begin
+        if (fetch_error_reg) begin
             end_result = `CPO_BIST_RES_FETCH_ERROR;
         end else if (fetch_expired) begin
             end_result = `CPO_BIST_RES_FETCH_TMO;
