@@ -188,6 +188,7 @@ module cpo_bist_regs (
     reg [DATA_W-1:0] test_count_reg;
     reg fail_stale_reg;
     reg patterns_stale_reg;
+    reg signature_stale_reg;
 
     wire [DATA_W-1:0] pwdata;
     wire decode_en;
@@ -208,6 +209,7 @@ module cpo_bist_regs (
     wire [`CPO_BIST_CHAIN_IDX_W-1:0] first_shown;
     wire [`CPO_BIST_CHAIN_CNT_W-1:0] count_shown;
     wire [PATTERNS_W-1:0] patterns_shown;
+    wire [STATE_W-1:0] signature_shown;
     wire static_error;
     wire ctrl_setup;
     reg value_ok;
@@ -474,16 +476,18 @@ module cpo_bist_regs (
         end
     end
 
-    // Hide the last test's counts until the units clear them
+    // Hide the last test's results until the units clear them
     // The response and waveform units clear a cycle or two after the start, and a
     // read can come sooner, so the old values read as 0 until their source is 0.
     always @(posedge clk) begin
         if (!rst_n) begin
             fail_stale_reg <= 1'b0;
             patterns_stale_reg <= 1'b0;
+            signature_stale_reg <= 1'b0;
         end else if (start_accept) begin
             fail_stale_reg <= 1'b1;
             patterns_stale_reg <= 1'b1;
+            signature_stale_reg <= 1'b1;
         end else begin
             if ((fail_first == {`CPO_BIST_CHAIN_IDX_W{1'b0}}) &&
                 (fail_count == {`CPO_BIST_CHAIN_CNT_W{1'b0}})) begin
@@ -491,6 +495,9 @@ module cpo_bist_regs (
             end
             if (patterns_done == {PATTERNS_W{1'b0}}) begin
                 patterns_stale_reg <= 1'b0;
+            end
+            if (signature == {STATE_W{1'b0}}) begin
+                signature_stale_reg <= 1'b0;
             end
         end
     end
@@ -500,6 +507,7 @@ module cpo_bist_regs (
     assign first_shown = fail_stale_reg ? {`CPO_BIST_CHAIN_IDX_W{1'b0}} : fail_first;
     assign count_shown = fail_stale_reg ? {`CPO_BIST_CHAIN_CNT_W{1'b0}} : fail_count;
     assign patterns_shown = patterns_stale_reg ? {PATTERNS_W{1'b0}} : patterns_done;
+    assign signature_shown = signature_stale_reg ? {STATE_W{1'b0}} : signature;
 
     always @(*) begin
         read_data = {DATA_W{1'b0}};
@@ -545,8 +553,8 @@ module cpo_bist_regs (
                 read_data[FAIL_FIRST_LSB+:`CPO_BIST_CHAIN_IDX_W] = first_shown;
                 read_data[FAIL_COUNT_LSB+:`CPO_BIST_CHAIN_CNT_W] = count_shown;
             end
-            `CPO_BIST_REG_SIG_LO: read_data = signature[HALF_W-1:0];
-            `CPO_BIST_REG_SIG_HI: read_data = signature[STATE_W-1:HALF_W];
+            `CPO_BIST_REG_SIG_LO: read_data = signature_shown[HALF_W-1:0];
+            `CPO_BIST_REG_SIG_HI: read_data = signature_shown[STATE_W-1:HALF_W];
             `CPO_BIST_REG_TEST_COUNT: read_data = test_count_reg;
             default: read_data = {DATA_W{1'b0}};
         endcase
