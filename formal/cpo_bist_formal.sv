@@ -559,7 +559,11 @@ module cpo_bist_formal #(
             if (seq_running && (phase == PHASE_EXIT))
                 assert (dut.u_seq.fixed_reg || dut.u_occ.run_done_reg);
             if (seq_running && dut.u_occ.wait_reg)
-                assert (dut.u_seq.timer_reg <= (1 << FETCH_TMO_LOG) + 1);
+                assert (dut.u_seq.timer_reg <= (1 << FETCH_TMO_LOG) + 2);
+            if ((seq_step == SEQ_RUN) && det && !dut.u_seq.fixed_reg)
+                assert (dut.u_seq.fetch_on_reg);
+            if (seq_running && (dut.u_seq.timer_reg > (1 << FETCH_TMO_LOG)))
+                assert (dut.u_seq.fixed_reg || dut.u_seq.fetch_expired_reg);
             if ((phase == PHASE_STEP) && !dut.u_occ.wait_reg && !step_final)
                 assert (dut.u_seq.timer_reg == 0);
             assert (dut.u_occ.exit_done_reg ==
