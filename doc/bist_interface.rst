@@ -351,8 +351,11 @@ every two steps whatever its phase. A chain fails if any of its checks fails.
 After the last step, FAIL_CHAIN.FIRST holds the lowest failing chain and
 FAIL_CHAIN.COUNT the number of failing chains (both 0 when none fails). If a
 chain fails, the test ends with result CHAIN_FAIL through EXIT, without
-patterns. Otherwise the patterns follow, or, with MODE CHAIN, the test ends
-with result PASS through EXIT.
+patterns. Otherwise the patterns follow, the first pattern's first step
+starting in the cycle after the chain check is final (the third cycle after
+the last strobe), or, with MODE CHAIN, the test ends with result PASS through
+EXIT. After an abort cuts the chain test short, FAIL_CHAIN holds the failures
+found by the checks made before it.
 
 Patterns
 ~~~~~~~~
@@ -362,7 +365,9 @@ a capture. After the last capture comes the unload, a load of LENGTH + P
 strobe steps during which the stimulus is idle: ST takes 0 and the ring
 generator holds. A test therefore ends its patterns with PATTERNS loads,
 PATTERNS captures and one unload. The unload has no initialization steps.
-PATTERNS_DONE counts the captures done.
+PATTERNS_DONE counts the captures done. A capture counts once its last pulse is
+given, so a read whose access phase is in the cycle after that pulse
+(t + S + N + 1) shows it.
 
 Ring generator
 ~~~~~~~~~~~~~~
@@ -424,12 +429,15 @@ its beats besides those of the bursts already outstanding, so
 ``m_axi_rready`` never falls. The stream buffer holds 32 beats (4,096 bits).
 
 When a step is due and its channel bits have not arrived, the step waits
-with the core's clock gated. Waiting for the first step's data is not a
+with the core's clock gated. The wait begins in the step's last cycle (its
+strobe cycle, or the last cycle of an initialization step), at any DIVIDER. Waiting for the first step's data is not a
 stall. With DIVIDER 1, a first beat returned within 256 cycles of its
 address and one beat a cycle after it, no step after the first waits.
 
 A step that has waited FETCH_TIMEOUT cycles (2 to the power of TIMEOUT.FETCH,
-8 to 20) ends the test with result FETCH_TIMEOUT. The first step's wait counts
+8 to 20) ends the test with result FETCH_TIMEOUT. For a wait that begins in
+cycle D, the fetch timeout is taken in cycle D + FETCH_TIMEOUT unless the step
+has left its wait by then, and it fixes the result in that cycle. The first step's wait counts
 too, and it includes the first burst's latency, so FETCH_TIMEOUT must exceed
 the fabric's first-beat latency by at least 64 cycles. A response with RRESP SLVERR
 or DECERR ends the test with result FETCH_ERROR. In both cases, and after an
@@ -492,7 +500,9 @@ so the core has nothing outstanding and no dirty data when test mode starts.
   DENIED once ``offline_deny[k]`` is seen low. Test mode is never entered.
 * No answer within OFFLINE_TIMEOUT cycles (2 to the power of
   TIMEOUT.OFFLINE, 8 to 20) of the request's rise: the test ends with result
-  OFFLINE_TIMEOUT within 4 cycles, busy falls and the fault is raised.
+  OFFLINE_TIMEOUT within 4 cycles, busy falls and the fault is raised. An
+  answer seen in cycle R + 2^k - 1, where R is the request's first high cycle
+  and k the field, is in time, and one seen in R + 2^k is not.
   ``offline_req[k]`` stays high, as the protocol requires, and STATUS.PENDING
   is set. When the answer comes, the request falls within 2 cycles (an ack is
   released without entering test mode), and PENDING clears once the answer
@@ -571,7 +581,8 @@ Meeting requests
        entering test mode) and the test ends with result ABORTED. If the
        offline timeout comes first, the test ends as OFFLINE_TIMEOUT. An
        ABORT taken in the cycle in which ``offline_ack`` is seen counts as an
-       abort in ENTER.
+       abort in ENTER, and one taken in the cycle in which ``offline_deny`` is
+       seen leaves the result DENIED.
    * - ABORT from ENTER to COMPARE, before the result is fixed
      - Result ABORTED. EXIT starts within 4 cycles, the fetch stops, and the
        test ends as described under `Exit`_.
@@ -607,7 +618,8 @@ in cycle 1. PSLVERR is returned, and nothing changes, for:
 * a refused START (see `Meeting requests`_).
 
 A register read returns the value before any change made in the same cycle.
-Counters are 32 bits and wrap.
+Counters are 32 bits and wrap. STATUS.STEP follows the port waveform with no
+lag, and shows ENTER from the cycle before E0.
 
 .. list-table::
    :header-rows: 1

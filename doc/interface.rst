@@ -676,7 +676,11 @@ checkpoint compare. Its steps are:
 1. The comparator is disabled, the gate discards the open epoch and enters
    discard state, CNT_ROLLBACK counts, and the retry count is incremented. A
    count above RETRY_LIMIT turns the rollback into a fault with cause
-   ``CPO_CAUSE_RETRY_LIMIT``.
+   ``CPO_CAUSE_RETRY_LIMIT``. That fault is raised (cycle r of `Fault and
+   fault clear`_) in the cycle before the one in which a rollback within the
+   limit raises ``flush_req``, and no ``flush_req`` rises. For a comparator
+   mismatch r is MISMATCH_TIME + 2, and both ``drain_req`` rise in
+   MISMATCH_TIME + 1.
 2. The checker is cut off the delay line. A responder answers every request the
    checker still has outstanding (OKAY, zero data, correct RLAST, one B per
    AW), and the primary's delayed responses are dropped.
@@ -704,7 +708,10 @@ answers every request it still has outstanding (as in a rollback, because the
 primary's held device read may answer only after the commit), and the checker
 is flushed directly. Both control words are
 cleared and the checker's PC (word 0) is written with the BOOT address taken
-when the exit started. Both cores are released in the same cycle, unskewed,
+when the exit started. An exit that a running checkpoint serves starts when the
+compare result is known, so its BOOT includes a write whose access phase is in
+the cycle before the checker's ``flush_req`` rises, and not one in that
+cycle. Both cores are released in the same cycle, unskewed,
 and the pair is in split mode with its own interrupt levels to each core.
 
 The gate keeps draining the committed lines after the exit (see `After an
@@ -1072,9 +1079,9 @@ whose B the core has already seen. The beats of one burst therefore share one
 line, and a younger write to the same bytes always lands in a younger or the
 same line.
 
-B is returned once the last beat of the burst is in the arrays, no later than
-4 cycles after the last W beat is taken when BREADY is high and no older B is
-waiting. B responses keep AW order per ID. A read whose AR is taken after the B
+B is returned once the last beat of the burst is in the arrays. At the core
+port it comes 8 cycles after the last W beat is taken when BREADY is high and
+no older B is waiting. B responses keep AW order per ID. A read whose AR is taken after the B
 has been handed over sees the write.
 
 Epochs
@@ -1108,7 +1115,8 @@ issued only when every older line has its B, and no younger line is issued
 until the device line's B has returned. W beats leave one a cycle. With
 streaming writes the gate takes in and releases one beat a cycle at once, and
 an epoch change costs no cycle on either side. When the drain is idle, the AW
-of a newly committed line appears within 6 cycles of the commit.
+of a newly committed line appears at the fabric port 4 cycles after the
+commit (the primary's release cycle T).
 
 Lines are freed in allocation order once their B has returned. A B with SLVERR
 or DECERR frees its line like any other, raises a fatal fault with cause
@@ -1118,9 +1126,10 @@ Reads and forwarding
 ~~~~~~~~~~~~~~~~~~~~
 
 Every AR that the gate takes while it holds lines is matched against every
-valid line in parallel. The AR always goes to the fabric with its own ID, and a
-normal AR is presented there no later than 4 cycles after it was taken, while
-the fabric's AR channel is ready and fewer than four reads are being merged. The R data seen
+valid line in parallel. The AR always goes to the fabric with its own ID. A
+normal AR taken at the core port is presented to the fabric 5 cycles later when
+no older read waits ahead of it, the fabric's AR channel is ready and fewer
+than four reads are being merged. The R data seen
 by the core holds, byte by byte, the youngest gated byte of the lines that
 matched when the AR was taken, and the fabric's byte elsewhere. The fabric's
 R order is kept, so reads of one ID stay in order. A line that a read still has
@@ -1152,14 +1161,16 @@ issued to the fabric only when all of these hold:
 
 * the gate holds no line and every drained write has its B;
 * the device-read log has room;
-* in lock mode, at least skew + 4 cycles have passed since the AR was taken,
+* in lock mode, at least skew + 4 cycles have passed since the gate took the AR,
   so a faulty AR is flagged, and the discard has reached the gate, before the
   device sees it. The comparator may flag in the last cycle it is allowed
   (skew + 3) and the discard follows one cycle later;
 * the gate is not in discard state.
 
 The slot sees the log's room and the drain state one cycle late, so the read
-leaves at the earliest in the cycle after all of these hold.
+leaves at the earliest in the cycle after all of these hold. In lock mode with
+the gate empty, a device read reaches the fabric skew + 10 cycles after the
+primary's core port takes it.
 
 While it waits on lines of the open epoch, the held read requests a checkpoint,
 at the latest once its skew + 4 cycles have passed.
@@ -1180,8 +1191,8 @@ belongs to the epoch, or to discard state, in which its AW was taken, and its
 later beats follow it. A burst taken before the discard therefore stores nothing,
 even if some of its beats arrive after the discard state ends. Normal reads are
 served as usual. A device read not yet issued is answered with one beat of zero
-data and OKAY, no earlier than the second cycle of discard state, and is never
-issued. A response that the gate makes itself waits
+data and OKAY, and is never issued. At the core port that answer comes no
+earlier than 5 cycles after the primary's ``drain_req`` rises. A response that the gate makes itself waits
 behind older reads of the same ID.
 
 A normal read whose AR was taken before the discard and whose data is handed
@@ -1201,14 +1212,22 @@ After an exit
 
 After an exit release, or a fault-clear release, the pair is in split mode at
 once while the gate still drains its committed lines. Until the gate holds no
-line and every B is back, it takes no new write from either core (AWREADY low),
+line and every B is back, the gate's own port takes no new write (AWREADY low),
 forwards reads as in lock mode, and holds device reads until it is empty. An
-exclusive or line-crossing AR also waits with ARREADY low, so exclusive accesses
-only ever meet the pass-through. Because ARREADY never depends on the request
-offered in the same cycle, the gate checks a waiting AR first and takes it a
-cycle later, so in this state it takes at most one AR every two cycles. Then the
-gate is a pass-through. An entry that starts meanwhile does not wait: its open
-epoch queues behind the committed lines.
+exclusive or line-crossing AR also waits there with ARREADY low, so exclusive
+accesses only ever meet the pass-through. Because ARREADY never depends on the
+request offered in the same cycle, the gate checks a waiting AR first and takes
+it a cycle later, so in this state it takes at most one AR every two cycles.
+Then the gate is a pass-through. An entry that starts meanwhile does not wait,
+because its open epoch queues behind the committed lines.
+
+The core ports see this through each core's two-entry request queues and the
+arbiter's two-entry slices, which both cores share. A core port still takes up
+to 4 AWs and 6 W beats before its AWREADY and WREADY fall, fewer when the other
+core's writes fill the shared slices. Normal reads go on being taken. An
+exclusive or line-crossing read is taken and waits in the shared AR slice until
+the gate is a pass-through, and the later reads of both cores wait behind it,
+so each core's ARREADY falls once its own queue is full.
 
 Refusals
 ~~~~~~~~
@@ -1218,7 +1237,11 @@ exclusive access (AxLOCK set) and a device burst (AxLEN not zero). A refused
 write takes all its W beats, stores nothing, and gets one B with SLVERR. A
 refused read gets AxLEN + 1 beats of zero data with SLVERR and RLAST on the
 last, after older reads of the same ID. Each refusal pulses the protocol-error
-event once, counted in CNT_PROTERR. Refusals also apply in discard state.
+event once, counted in CNT_PROTERR. A read of CNT_PROTERR whose access phase is
+6 cycles after a refused write's last W beat was taken at the core port
+includes it. For a refused read that is 5 cycles after its AR was taken at the
+core port, later by the cycles it waits behind older reads. Refusals also
+apply in discard state.
 
 Capacity, reserve and watermark
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
