@@ -150,6 +150,7 @@ module cpo_gate #(
     wire ar_ready;
     wire [A_W-1:0] ar_data;
     wire [1:0] ar_state;
+    wire ar_refused;
     wire ar_crosses;
 
     // Classify each write before its slice
@@ -233,9 +234,11 @@ module cpo_gate #(
     // Keep an exclusive or multi-line read out while the gate drains after an exit
     // The check looks at a request that waits and opens ARREADY a cycle later, which is sound
     // because AXI holds a waiting request's payload. ARREADY never follows the payload of its own
-    // cycle, so after an exit a read is taken at most every other cycle.
+    // cycle, so after an exit a read is taken at most every other cycle. Discard state is not such
+    // a drain, because it refuses these reads and the pass-through comes only with its release.
     reg  ar_clear_reg;
     wire ar_in_crosses;
+    wire ar_in_refused;
     wire ar_in_ready;
     wire ar_open;
     wire post_exit;
@@ -248,7 +251,7 @@ module cpo_gate #(
         .crosses(ar_in_crosses)
     );
 
-    assign post_exit = !pass_reg && !lock_active;
+    assign post_exit = !pass_reg && !lock_active && !gate_discard;
     assign ar_open   = !post_exit || ar_clear_reg;
 
     always @(posedge clk) begin
@@ -260,9 +263,11 @@ module cpo_gate #(
     end
     assign s_axi_arready = ar_in_ready && ar_open;
 
-    // Carry the line-crossing test with the read, as for writes
+    // Carry the refusal and line-crossing tests with the read, as for writes
+    // A read is refused by the mode in which it was taken, so one taken in lock mode is still
+    // answered after a fault has dropped the lock.
     cpo_axi_slice #(
-        .WIDTH(A_W + 3)
+        .WIDTH(A_W + 4)
     ) u_ar_slice (
         .clk(clk),
         .rst_n(rst_n),
@@ -271,6 +276,7 @@ module cpo_gate #(
         .s_data({
             gate_discard,
             discard_parity_reg,
+            ar_in_refused,
             ar_in_crosses,
             s_axi_arid,
             s_axi_araddr,
@@ -283,7 +289,7 @@ module cpo_gate #(
         }),
         .m_valid(ar_valid),
         .m_ready(ar_ready),
-        .m_data({ar_state, ar_crosses, ar_data})
+        .m_data({ar_state, ar_refused, ar_crosses, ar_data})
     );
 
     wire [`CPO_FID_W-1:0] aw_id;
@@ -787,6 +793,7 @@ module cpo_gate #(
         .ar_ready(ar_ready),
         .ar_data(ar_data),
         .ar_state(ar_state),
+        .refuse(ar_refused),
         .ar_crosses(ar_crosses),
         .lock_active(lock_active),
         .pipe_mode(lock_active || !pass_reg),
@@ -1001,13 +1008,13 @@ module cpo_gate #(
     reg [`CPO_SKEW_W:0] device_read_age_reg;
     reg ckpt_req_reg;
     wire device_read_taken;
-    wire ar_in_refused;
     wire device_read_due;
 
     // Time a held device read from the cycle its AR is taken
     assign device_read_due = device_read_reg && (device_read_age_reg == AGE_ZERO) &&
         (commit_reg != tail_reg);
-    assign ar_in_refused = lock_active && (ar_in_crosses || s_axi_arlock ||
+    // Refuse in lock mode and in discard state, once, when the read is taken
+    assign ar_in_refused = (lock_active || gate_discard) && (ar_in_crosses || s_axi_arlock ||
         (!s_axi_arcache[`CPO_CACHE_MODIFIABLE] && (s_axi_arlen != {`CPO_LEN_W{1'b0}})));
     assign device_read_taken = s_axi_arvalid && s_axi_arready && lock_active &&
         !s_axi_arcache[`CPO_CACHE_MODIFIABLE] && !ar_in_refused;

@@ -13,6 +13,7 @@ module cpo_gate_read #(
     output wire ar_ready,
     input wire [`CPO_AXI_A_W+`CPO_FID_W-`CPO_ID_W-1:0] ar_data,
     input wire [1:0] ar_state,
+    input wire refuse,
     input wire ar_crosses,
 
     // Mode and lines
@@ -76,25 +77,19 @@ module cpo_gate_read #(
     localparam [1:0] SEL_SLOT = 2'd2;
 
     // Unpack the request
-    wire [`CPO_LEN_W-1:0] ar_len;
     wire ar_device;
     wire [`CPO_TAG_W-1:0] ar_tag;
 
-    assign ar_len = ar_data[A_LEN_LSB+:`CPO_LEN_W];
     assign ar_device = !ar_data[A_CACHE_LSB+`CPO_CACHE_MODIFIABLE];
     assign ar_tag = ar_data[A_ADDR_LSB+6+:`CPO_TAG_W];
 
     // Classify against the line
-    // The line-crossing test was made before the read's slice, because the read's acceptance
-    // loads that slice.
-    wire refuse;
+    // The refusal and line-crossing tests were made before the read's slice, because the read's
+    // acceptance loads that slice. The refusal follows the mode in which the read was taken.
     wire wait_pass;
 
-    assign refuse = lock_active &&
-        (ar_crosses || ar_data[A_LOCK] || (ar_device && (ar_len != {`CPO_LEN_W{1'b0}})));
-
     // After an exit an exclusive or multi-line read waits for the pass-through
-    assign wait_pass = !lock_active && (ar_crosses || ar_data[A_LOCK]);
+    assign wait_pass = !lock_active && !refuse && (ar_crosses || ar_data[A_LOCK]);
 
     // Compare with every line whose B is still out
     reg [LINES-1:0] tag_hit;
@@ -145,9 +140,10 @@ module cpo_gate_read #(
     assign answer_load = r2_valid_reg && r2_refuse_reg && !answer_busy;
     assign slot_load = r2_valid_reg && r2_device_reg && slot_free;
     assign r2_done = answer_load || slot_load || (ar_issue && (sel == SEL_PIPE));
-    assign r2_take = ar_valid && pipe_mode && !wait_pass && (!r2_valid_reg || r2_done);
+    // Answer a refused read here even once the gate passes reads through
+    assign r2_take = ar_valid && (pipe_mode || refuse) && !wait_pass && (!r2_valid_reg || r2_done);
     assign bypass_want = ar_valid &&
-        ((!pipe_mode && !r2_valid_reg) || (hold_reg && (sel_reg == SEL_BYPASS)));
+        ((!pipe_mode && !refuse && !r2_valid_reg) || (hold_reg && (sel_reg == SEL_BYPASS)));
 
     always @(posedge clk) begin
         if (!rst_n) begin
