@@ -563,7 +563,7 @@
         r_skew[r] = lock_active ? int'(cfg_skew) : -3;
         r_discard_seen[r] = gate_discard;
         r_discard_cycle[r] = now;
-        if (lock_active && refuse) begin
+        if ((lock_active || gate_discard) && refuse) begin
             r_kind[r] = R_REFUSED;
             exp_prot_err++;
         end else if (!r_cache[r][`CPO_CACHE_MODIFIABLE]) begin
@@ -571,7 +571,7 @@
         end else begin
             r_kind[r] = R_NORMAL;
         end
-        if (!lock_active && held_lines() != 0 && (r_lock[r] || crosses_line(
+        if (!lock_active && !gate_discard && held_lines() != 0 && (r_lock[r] || crosses_line(
                 r_addr[r], r_len[r], r_size[r], r_burst[r])))
             tb_error("exclusive or line-crossing read taken while the gate drains after exit");
         if (r_kind[r] == R_NORMAL) begin

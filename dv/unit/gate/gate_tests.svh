@@ -639,6 +639,61 @@
     endtask
 
     // Watermark conversion and the checkpoint request
+    // Reads around a fault that drops the lock while committed lines wait
+    task automatic t_fault_reads();
+        int r;
+        logic [39:0] x;
+        x = mem_line(960);
+        enter_lock(100, 2);
+        f_hold_aw = 1'b1;
+        note("lines committed behind a stalled fabric");
+        for (int i = 0; i < 3; i++) void'(line_write(7'(i), mem_line(950 + i), 3'd0));
+        commit_epoch();
+
+        note("a crossing read waits in the slice behind a normal read");
+        k_f_arready = 0;
+        void'(load(7'h02, mem_line(950), 0));
+        r = new_read(7'h03, x + 40'd48, 1, 4, `CPO_BURST_INCR, 1'b0, CACHE_NORMAL, 3'd0);
+        issue_read(r);
+        wait_accepted(r);
+        cycles(3);
+
+        // Drop the lock a cycle after the discard rises, as the sequencer does at a fault
+        note("fault: discard state with the lock off");
+        gate_discard = 1'b1;
+        cycles(1);
+        lock_active = 1'b0;
+        cycles(4);
+        k_f_arready = 100;
+        wait_reads("reads taken before the fault");
+
+        note("crossing, exclusive and device-burst reads in fault mode, then a normal read");
+        r = new_read(7'h01, x + 40'h30, 2, 4, `CPO_BURST_INCR, 1'b0, CACHE_NORMAL, 3'd0);
+        issue_read(r);
+        r = new_read(7'h04, x + 40'd64, 0, 4, `CPO_BURST_INCR, 1'b1, CACHE_NORMAL, 3'd0);
+        issue_read(r);
+        r = new_read(7'h3e, DEV_BASE + 40'h40, 1, 3, `CPO_BURST_INCR, 1'b0, CACHE_DEVICE, 3'd0);
+        issue_read(r);
+        void'(load(7'h00, mem_line(951), 0));
+        wait_reads("reads in fault mode");
+        if (held_lines() == 0) tb_error("test setup: the lines drained during the fault");
+        cycles(16);
+
+        note("fault-clear release: the gate drains before it passes a crossing read");
+        gate_discard = 1'b0;
+        cycles(1);
+        r = new_read(7'h05, x + 40'd48, 1, 4, `CPO_BURST_INCR, 1'b0, CACHE_NORMAL, 3'd0);
+        issue_read(r);
+        void'(load(7'h06, mem_line(952), 0));
+        cycles(30);
+        if (r_kind[r] >= 0) tb_error("crossing read taken while the gate still drains");
+        f_hold_aw = 1'b0;
+        wait_reads("reads after the clear");
+        wait_drained("fault clear");
+        if (exp_prot_err != 4)
+            tb_error($sformatf("model counted %0d refusals, expected 4", exp_prot_err));
+    endtask
+
     task automatic t_watermark();
         int marks [0:2];
         int target;
@@ -1121,6 +1176,7 @@
         else if (base == "discard_state") t_discard_state();
         else if (base == "post_exit_drain") t_post_exit_drain();
         else if (base == "refusals") t_refusals();
+        else if (base == "fault_reads") t_fault_reads();
         else if (base == "watermark") t_watermark();
         else if (base == "open_limit") t_open_limit();
         else if (base == "write_error") t_write_error();
