@@ -1219,7 +1219,10 @@ accesses only ever meet the pass-through. Because ARREADY never depends on the
 request offered in the same cycle, the gate checks a waiting AR first and takes
 it a cycle later, so in this state it takes at most one AR every two cycles.
 Then the gate is a pass-through. An entry that starts meanwhile does not wait,
-because its open epoch queues behind the committed lines.
+because its open epoch queues behind the committed lines. In fault mode after a
+lock-mode fault the gate is in discard state instead, so these reads are
+refused there (see `Refusals`_), and the hold begins at the fault-clear
+release.
 
 The core ports see this through each core's two-entry request queues and the
 arbiter's two-entry slices, which both cores share. A core port still takes up
@@ -1232,16 +1235,18 @@ so each core's ARREADY falls once its own queue is full.
 Refusals
 ~~~~~~~~
 
-In lock mode the gate refuses an access that crosses a 64-byte line, an
-exclusive access (AxLOCK set) and a device burst (AxLEN not zero). A refused
+In lock mode and in discard state the gate refuses an access that crosses a
+64-byte line, an exclusive access (AxLOCK set) and a device burst (AxLEN not
+zero). The state in the cycle in which the gate takes the AW or AR decides,
+and the decision stays with the access even if the lock falls, or the gate
+turns into a pass-through, before the access leaves the gate. A refused
 write takes all its W beats, stores nothing, and gets one B with SLVERR. A
 refused read gets AxLEN + 1 beats of zero data with SLVERR and RLAST on the
 last, after older reads of the same ID. Each refusal pulses the protocol-error
 event once, counted in CNT_PROTERR. A read of CNT_PROTERR whose access phase is
 6 cycles after a refused write's last W beat was taken at the core port
 includes it. For a refused read that is 5 cycles after its AR was taken at the
-core port, later by the cycles it waits behind older reads. Refusals also
-apply in discard state.
+core port, later by the cycles it waits behind older reads.
 
 Capacity, reserve and watermark
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1281,7 +1286,8 @@ and the path to the fabric (``m_axi_*``).
    * - ``lock_active``
      - in
      - Level, high from the entry release to the exit release. High: gated
-       epochs. Falling with lines held: post-exit drain.
+       epochs. Falling with lines held while ``gate_discard`` is low:
+       post-exit drain.
    * - ``gate_discard``
      - in
      - Level. Its rising edge discards the open epoch, and while it is high the
