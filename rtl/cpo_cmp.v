@@ -5,7 +5,8 @@
 module cpo_cmp (
     input wire clk,
     input wire rst_n,
-    input wire cmp_enable,
+    input wire cmp_arm,
+    input wire [`CPO_SKEW_W-1:0] cfg_skew,
     input wire pri_awvalid,
     input wire [`CPO_AXI_A_W-1:0] pri_aw,
     input wire pri_wvalid,
@@ -79,6 +80,11 @@ module cpo_cmp (
     localparam CTRL_DRAIN_ACK = 5;
     localparam CTRL_FLUSH_ACK = 6;
 
+    // Skew wait after a release
+    reg [`CPO_SKEW_W-1:0] start_wait_reg;
+    reg started_reg;
+    wire cmp_enable;
+
     // Stage 1 state
     reg enable_s1_reg;
     reg [A_CHUNKS-1:0] aw_part_reg;
@@ -148,10 +154,25 @@ module cpo_cmp (
     wire fired_next;
     wire selftest_miss;
 
+    // Wait out the skew after the release
+    // Hold the compare off for skew cycles after the arm rises, because until then the delay
+    // line still carries the primary's drained cycles, whose outputs the core contract leaves free.
+    always @(posedge clk) begin
+        if (!rst_n || !cmp_arm) begin
+            start_wait_reg <= cfg_skew;
+            started_reg <= 1'b0;
+        end else if (!started_reg) begin
+            start_wait_reg <= start_wait_reg - 1'b1;
+            started_reg <= (start_wait_reg <= `CPO_SKEW_W'd1);
+        end
+    end
+
+    assign cmp_enable = cmp_arm && started_reg;
+
     // Find payload lanes idle on both sides
-    assign lane_idle[TEST_AW]  = !pri_awvalid && !chk_awvalid;
-    assign lane_idle[TEST_W]   = !pri_wvalid && !chk_wvalid;
-    assign lane_idle[TEST_AR]  = !pri_arvalid && !chk_arvalid;
+    assign lane_idle[TEST_AW] = !pri_awvalid && !chk_awvalid;
+    assign lane_idle[TEST_W] = !pri_wvalid && !chk_wvalid;
+    assign lane_idle[TEST_AR] = !pri_arvalid && !chk_arvalid;
     assign lane_idle[TEST_RET] = !pri_ret_valid && !chk_ret_valid;
 
     // Pick the first idle lane at or after the turn pointer

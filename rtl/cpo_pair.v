@@ -563,7 +563,8 @@ module cpo_pair #(
     cpo_cmp u_cmp (
         .clk(clk),
         .rst_n(rst_n),
-        .cmp_enable(cmp_enable),
+        .cmp_arm(cmp_enable),
+        .cfg_skew(cfg_skew),
         .pri_awvalid(pri_awvalid),
         .pri_aw(pri_aw),
         .pri_wvalid(pri_wvalid),
