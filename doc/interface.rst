@@ -1037,8 +1037,13 @@ later than cycle t + skew + 3.
      - not a compared output, reads 0 in MISMATCH_LANE
 
 The comparison starts at release (primary cycle T against checker cycle
-T + skew). After a mismatch no further mismatch is flagged until the next
-release. A mismatch writes MISMATCH_TIME and MISMATCH_LANE and starts a
+T + skew). The comparator is armed in the release cycle T of an entry or a
+rollback and compares from cycle T + skew on, so the checker's drained cycles
+T to T + skew - 1 are never compared, and the earliest MISMATCH_TIME after a
+release is T + skew + 2. It stays on through checkpoints, where the checker
+takes the primary's inputs through the delay line, so their drained cycles are
+compared like any other. After a mismatch no further mismatch is flagged until
+the next release. A mismatch writes MISMATCH_TIME and MISMATCH_LANE and starts a
 rollback.
 
 Self-test
@@ -1047,8 +1052,10 @@ Self-test
   expects the lane's flag one cycle later, and masks that lane alone. The bit
   rotates and the eligible lanes take turns. Every other lane is still compared
   in that cycle, so a real mismatch on a ready bit or an ack in a self-test
-  cycle is flagged within skew + 3. Each injection counts in CNT_SELFTEST. A
-  missed injection is a fatal fault with cause ``CPO_CAUSE_SELFTEST``.
+  cycle is flagged within skew + 3. Each injection counts in CNT_SELFTEST.
+  Injections begin in cycle T + skew after an entry or rollback release, with
+  the comparison. A missed injection is a fatal fault with cause
+  ``CPO_CAUSE_SELFTEST``.
 
 Gated write buffer
 ------------------
