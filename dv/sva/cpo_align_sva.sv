@@ -30,6 +30,23 @@ module cpo_align_sva (
     input logic [3:0] outstanding_c
 );
 
+    // Hold the checks off until every look-back lies after the reset
+    // A synchronous reset leaves $past, $rose, $fell and $stable comparing reset values with the
+    // values from before it, so every check waits LOOK_BACK edges after the reset.
+    localparam int LOOK_BACK = 1;
+    logic [1:0] since_reset;
+    logic reset_recent;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            since_reset <= '0;
+        end else if (since_reset < LOOK_BACK) begin
+            since_reset <= since_reset + 1'b1;
+        end
+    end
+
+    assign reset_recent = !rst_n || (since_reset < LOOK_BACK);
+
     localparam logic [2:0] STATE_COPY = 3'd1;
     localparam logic [2:0] STATE_VERIFY = 3'd3;
 
@@ -59,32 +76,34 @@ module cpo_align_sva (
 
     // Check the PC writes carry the addresses taken at the start
     a_boot_checker :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         (state == STATE_CTRL) && $past(state == STATE_BOOT) && core_st_valid[1] && core_st_write[1] |->
         (core_st_addr[`CPO_ST_ADDR_W+:`CPO_ST_ADDR_W] == `CPO_ST_PC_WORD) &&
         (core_st_wdata[`CPO_ST_DATA_W+:`CPO_ST_DATA_W] == boot_for_op));
 
     a_boot_primary :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         (state == STATE_CTRL) && $past(state == STATE_BOOT) && core_st_valid[0] && core_st_write[0] |->
         (core_st_addr[0+:`CPO_ST_ADDR_W] == `CPO_ST_PC_WORD) &&
         (core_st_wdata[0+:`CPO_ST_DATA_W] == pboot_for_op));
 
     // Check operation control
     a_start_when_idle :
-    assert property (@(posedge clk) disable iff (!rst_n) align_start |-> !busy);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent)) align_start |-> !busy);
 
     a_start_op_code :
-    assert property (@(posedge clk) disable iff (!rst_n) align_start |-> align_op != 2'd3);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        align_start |-> align_op != 2'd3);
 
     a_done_pulse :
-    assert property (@(posedge clk) disable iff (!rst_n) align_done |=> !align_done);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        align_done |=> !align_done);
 
     a_fail_with_done :
-    assert property (@(posedge clk) disable iff (!rst_n) align_fail |-> align_done);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent)) align_fail |-> align_done);
 
     a_done_goes_idle :
-    assert property (@(posedge clk) disable iff (!rst_n) align_done |-> !busy);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent)) align_done |-> !busy);
 
     // Check own requests are held until taken
     for (genvar core = 0; core < 2; core++) begin : g_core
@@ -102,47 +121,49 @@ module cpo_align_sva (
         always @(posedge clk) request_word_q <= request_word;
 
         a_request_held :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff ($sampled(reset_recent))
             request_stalled |=> core_st_valid[core] && (request_word == request_word_q));
 
         a_buffer_never_full :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff ($sampled(reset_recent))
             buffer_push[core] |-> buffer_ready[core]);
 
         a_response_expected :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff ($sampled(reset_recent))
             busy && core_st_rvalid[core] |-> outstanding_any[core]);
     end
 
     a_outstanding_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         (outstanding_p <= 4'd8) && (outstanding_c <= 4'd8));
 
     a_done_all_answered :
-    assert property (@(posedge clk) disable iff (!rst_n) align_done |-> outstanding_any == 2'b00);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        align_done |-> outstanding_any == 2'b00);
 
     // Check the pass-through
     a_idle_pass :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         !busy |-> (core_st_valid == ck_st_valid) && (ck_st_ready == core_st_ready) &&
         (ck_st_rvalid == core_st_rvalid));
 
     a_busy_blocks_checkpoint :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         busy |-> (ck_st_ready == 2'b00) && (ck_st_rvalid == 2'b00));
 
     a_image_in_verify :
-    assert property (@(posedge clk) disable iff (!rst_n) img_we |-> state == STATE_VERIFY);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        img_we |-> state == STATE_VERIFY);
 
     c_recopy :
-    cover property (@(posedge clk) disable iff (!rst_n)
+    cover property (@(posedge clk) disable iff ($sampled(reset_recent))
         (state == STATE_VERIFY) ##1 (state == STATE_COPY));
     c_take_while_busy :
-    cover property (@(posedge clk) disable iff (!rst_n) boot_take && busy);
+    cover property (@(posedge clk) disable iff ($sampled(reset_recent)) boot_take && busy);
     c_fail :
-    cover property (@(posedge clk) disable iff (!rst_n) align_fail);
+    cover property (@(posedge clk) disable iff ($sampled(reset_recent)) align_fail);
     c_both_buffers_used :
-    cover property (@(posedge clk) disable iff (!rst_n) &buffer_push);
+    cover property (@(posedge clk) disable iff ($sampled(reset_recent)) &buffer_push);
 
 endmodule
 

@@ -16,9 +16,25 @@ module cpo_axi_slice_sva #(
     default clocking cb @(posedge clk);
     endclocking
 
-    // Take the reset as sampled at the edge, because it is synchronous
+    // Hold the checks off until every look-back lies after the reset
+    // A synchronous reset leaves $past, $rose, $fell and $stable comparing reset values with the
+    // values from before it, so every check waits LOOK_BACK edges after the reset.
+    localparam int LOOK_BACK = 1;
+    logic [1:0] since_reset;
+    logic reset_recent;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            since_reset <= '0;
+        end else if (since_reset < LOOK_BACK) begin
+            since_reset <= since_reset + 1'b1;
+        end
+    end
+
+    assign reset_recent = !rst_n || (since_reset < LOOK_BACK);
+
     // verilog_format: off
-    default disable iff (!$sampled(rst_n));
+    default disable iff ($sampled(reset_recent));
     // verilog_format: on
 
     logic [WIDTH-1:0] model_queue[$];
@@ -48,7 +64,7 @@ module cpo_axi_slice_sva #(
     assert property (m_valid |-> model_queue.size() != 0 && m_data === model_queue[0]);
 
     a_occupancy :
-    assert property ($past(rst_n) |-> model_queue.size() == 32'(m_valid) + 32'(!s_ready));
+    assert property (model_queue.size() == 32'(m_valid) + 32'(!s_ready));
 
     // Check the port is closed in reset
     a_reset_closed :

@@ -24,9 +24,25 @@ module cpo_bist_port_sva (
     default clocking cb @(posedge clk);
     endclocking
 
-    // Take the reset as sampled at the edge, because it is synchronous
+    // Hold the checks off until every look-back lies after the reset
+    // A synchronous reset leaves $past, $rose, $fell and $stable comparing reset values with the
+    // values from before it, so every check waits LOOK_BACK edges after the reset.
+    localparam int LOOK_BACK = 1;
+    logic [1:0] since_reset;
+    logic reset_recent;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            since_reset <= '0;
+        end else if (since_reset < LOOK_BACK) begin
+            since_reset <= since_reset + 1'b1;
+        end
+    end
+
+    assign reset_recent = !rst_n || (since_reset < LOOK_BACK);
+
     // verilog_format: off
-    default disable iff (!$sampled(rst_n));
+    default disable iff ($sampled(reset_recent));
     // verilog_format: on
 
     logic [CHAINS-1:0] selected_out;
@@ -64,13 +80,13 @@ module cpo_bist_port_sva (
 
     // Check the scan-out entry register moves only at a strobe
     a_scan_out_moves_at_strobe :
-    assert property ($past(rst_n) && (scan_out != scan_out_q) |-> strobe_q || test_start_q);
+    assert property ((scan_out != scan_out_q) |-> strobe_q || test_start_q);
 
     a_scan_out_takes_selected :
-    assert property ($past(rst_n) && strobe_q && !test_start_q |-> scan_out == selected_out_q);
+    assert property (strobe_q && !test_start_q |-> scan_out == selected_out_q);
 
     a_scan_out_start_clear :
-    assert property ($past(rst_n) && test_start_q |-> scan_out == '0);
+    assert property (test_start_q |-> scan_out == '0);
 
     for (genvar core = 0; core < `CPO_BIST_CORES; core++) begin : g_core
         logic functional;
@@ -86,7 +102,7 @@ module cpo_bist_port_sva (
 
         // Check a core not under test is never disturbed
         a_others_functional :
-        assert property ($past(rst_n) && (int'(act_core_q) != core) |-> functional);
+        assert property ((int'(act_core_q) != core) |-> functional);
 
         a_clk_gated_only_in_test :
         assert property (!core_clk_en[core] |-> core_test_mode[core]);
@@ -110,7 +126,7 @@ module cpo_bist_port_sva (
         cover property (strobe && (int'(act_core) == core));
 
         a_scan_in_takes_stim :
-        assert property ($past(rst_n) && shift_q[core] |-> scan_in == stim_q);
+        assert property (shift_q[core] |-> scan_in == stim_q);
     end
 
 endmodule

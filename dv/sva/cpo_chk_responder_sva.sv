@@ -42,6 +42,23 @@ module cpo_chk_responder_sva #(
     input logic [ID_W-1:0] select_id
 );
 
+    // Hold the checks off until every look-back lies after the reset
+    // A synchronous reset leaves $past, $rose, $fell and $stable comparing reset values with the
+    // values from before it, so every check waits LOOK_BACK edges after the reset.
+    localparam int LOOK_BACK = 1;
+    logic [1:0] since_reset;
+    logic reset_recent;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            since_reset <= '0;
+        end else if (since_reset < LOOK_BACK) begin
+            since_reset <= since_reset + 1'b1;
+        end
+    end
+
+    assign reset_recent = !rst_n || (since_reset < LOOK_BACK);
+
     localparam int IDS = 1 << ID_W;
     localparam int PICK_GROUP = (IDS >= 8) ? 8 : IDS;
     localparam int PICK_GROUPS = IDS / PICK_GROUP;
@@ -136,66 +153,72 @@ module cpo_chk_responder_sva #(
 
     // Answer only what is open
     a_b_answers_open_write :
-    assert property (@(posedge clk) disable iff (!rst_n) resp_b_fire |-> b_answer_ok);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        resp_b_fire |-> b_answer_ok);
 
     a_r_answers_open_read :
-    assert property (@(posedge clk) disable iff (!rst_n) resp_r_fire |-> r_answer_ok);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        resp_r_fire |-> r_answer_ok);
 
     a_r_last_on_length :
-    assert property (@(posedge clk) disable iff (!rst_n) resp_r_fire |-> r_last_ok);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent)) resp_r_fire |-> r_last_ok);
 
     // Hold responses until taken
     a_b_stable :
-    assert property (@(posedge clk) disable iff (!rst_n || !cut || !track)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent) || !cut || !track)
         resp_bvalid && !resp_bready |=> resp_bvalid && $stable(
         resp_bid
     ));
 
     a_r_stable :
-    assert property (@(posedge clk) disable iff (!rst_n || !cut || !track)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent) || !cut || !track)
         resp_rvalid && !resp_rready |=> resp_rvalid && $stable(
         {resp_rid, resp_rlast}
     ));
 
     a_quiet_without_cut :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         !cut || !track |=> !resp_bvalid && !resp_rvalid);
 
     // Check the core's request limits
     a_write_limit :
-    assert property (@(posedge clk) disable iff (!rst_n) track && aw_accept |-> aw_room);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        track && aw_accept |-> aw_room);
 
     a_read_limit :
-    assert property (@(posedge clk) disable iff (!rst_n) track && ar_accept |-> ar_room);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        track && ar_accept |-> ar_room);
 
     a_w_ahead_limit :
-    assert property (@(posedge clk) disable iff (!rst_n) w_ahead < WRITES);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent)) w_ahead < WRITES);
 
     // Check the pick, its group flags and the R offer against the state they stand for
     a_pick_lowest :
-    assert property (@(posedge clk) disable iff (!rst_n) b_pick == (ready_any & (~ready_any + 1'b1)));
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        b_pick == (ready_any & (~ready_any + 1'b1)));
 
     generate
         for (genvar group = 0; group < PICK_GROUPS; group++) begin : g_group
             a_group_flag :
-            assert property (@(posedge clk) disable iff (!rst_n)
+            assert property (@(posedge clk) disable iff ($sampled(reset_recent))
                 ready_group[group] == |ready_any[group*PICK_GROUP+:PICK_GROUP]);
         end
     endgenerate
 
     a_select_open :
-    assert property (@(posedge clk) disable iff (!rst_n) select_valid |-> read_open[select_id]);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        select_valid |-> read_open[select_id]);
 
     // Leave the cut with nothing open
     a_cut_ends_idle :
-    assert property (@(posedge clk) disable iff (!rst_n) track && $fell(
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent)) track && $fell(
         cut
     ) |-> !$past(
         outstanding
     ));
 
     a_cleared_when_idle :
-    assert property (@(posedge clk) disable iff (!rst_n) !track |=> !outstanding);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent)) !track |=> !outstanding);
 
 endmodule
 

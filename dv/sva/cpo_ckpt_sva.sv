@@ -45,9 +45,25 @@ module cpo_ckpt_sva (
     default clocking cb @(posedge clk);
     endclocking
 
-    // Take the reset as sampled at the edge, because it is synchronous
+    // Hold the checks off until every look-back lies after the reset
+    // A synchronous reset leaves $past, $rose, $fell and $stable comparing reset values with the
+    // values from before it, so every check waits LOOK_BACK edges after the reset.
+    localparam int LOOK_BACK = 1;
+    logic [1:0] since_reset;
+    logic reset_recent;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            since_reset <= '0;
+        end else if (since_reset < LOOK_BACK) begin
+            since_reset <= since_reset + 1'b1;
+        end
+    end
+
+    assign reset_recent = !rst_n || (since_reset < LOOK_BACK);
+
     // verilog_format: off
-    default disable iff (!$sampled(rst_n));
+    default disable iff ($sampled(reset_recent));
     // verilog_format: on
 
     logic compare_open;

@@ -39,6 +39,23 @@ module cpo_cmp_sva (
     input logic [3:0] inject_reg
 );
 
+    // Hold the checks off until every look-back lies after the reset
+    // A synchronous reset leaves $past, $rose, $fell and $stable comparing reset values with the
+    // values from before it, so every check waits LOOK_BACK edges after the reset.
+    localparam int LOOK_BACK = 1;
+    logic [1:0] since_reset;
+    logic reset_recent;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            since_reset <= '0;
+        end else if (since_reset < LOOK_BACK) begin
+            since_reset <= since_reset + 1'b1;
+        end
+    end
+
+    assign reset_recent = !rst_n || (since_reset < LOOK_BACK);
+
     logic any_difference;
     logic flagged;
 
@@ -68,47 +85,50 @@ module cpo_cmp_sva (
 
     // Check the flag latency of two cycles after arrival
     a_flag_latency :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         (cmp_enable && any_difference && !flagged && !cmp_mismatch) ##1 cmp_enable
         |-> ##[0:1] cmp_mismatch);
 
     // Check one pulse per enable period
     a_single_flag :
-    assert property (@(posedge clk) disable iff (!rst_n) !(flagged && cmp_mismatch));
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        !(flagged && cmp_mismatch));
 
     a_flag_enabled :
-    assert property (@(posedge clk) disable iff (!rst_n) cmp_mismatch |-> $past(cmp_enable));
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        cmp_mismatch |-> $past(cmp_enable));
 
     a_flag_has_lane :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         cmp_mismatch |-> (cmp_lanes[`CPO_LANE_SELFTEST-1:0] != '0));
 
     // Check injections use an idle lane, one at a time
     a_inject_idle :
-    assert property (@(posedge clk) disable iff (!rst_n) (inject_onehot & ~lane_idle) == '0);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        (inject_onehot & ~lane_idle) == '0);
 
     a_inject_onehot :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(inject_onehot));
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent)) $onehot0(inject_onehot));
 
     a_inject_enabled :
-    assert property (@(posedge clk) disable iff (!rst_n) inject_onehot != '0 |-> cmp_enable);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        inject_onehot != '0 |-> cmp_enable);
 
     a_inject_taken :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         cmp_enable && (lane_idle != '0) |-> inject_onehot != '0);
 
     a_event_follows :
-    assert property (@(posedge clk) disable iff (!rst_n) cmp_selftest_event == $past(
-        inject_reg != '0
-    ));
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        cmp_selftest_event == $past(inject_reg != '0));
 
     a_fail_lane :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         cmp_selftest_fail |-> cmp_lanes[`CPO_LANE_SELFTEST]);
 
     // Check outputs are known
     a_outputs_known :
-    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent)) !$isunknown(
         {cmp_mismatch, cmp_lanes, cmp_selftest_fail, cmp_selftest_event}
     ));
 
@@ -116,13 +136,13 @@ module cpo_cmp_sva (
     assert property (@(posedge clk) !rst_n |=> !cmp_mismatch && !cmp_selftest_fail);
 
     c_mismatch :
-    cover property (@(posedge clk) disable iff (!rst_n) cmp_mismatch);
+    cover property (@(posedge clk) disable iff ($sampled(reset_recent)) cmp_mismatch);
 
     c_selftest_fail :
-    cover property (@(posedge clk) disable iff (!rst_n) cmp_selftest_fail);
+    cover property (@(posedge clk) disable iff ($sampled(reset_recent)) cmp_selftest_fail);
 
     c_ready_in_test_cycle :
-    cover property (@(posedge clk) disable iff (!rst_n)
+    cover property (@(posedge clk) disable iff ($sampled(reset_recent))
         (inject_onehot != '0) && (pri_bready != chk_bready));
 
 endmodule

@@ -18,9 +18,25 @@ module cpo_delay_line_sva #(
     input logic [`CPO_SKEW_W-1:0] skew_taken
 );
 
+    // Hold the checks off until every look-back lies after the reset
+    // A synchronous reset leaves $past, $rose, $fell and $stable comparing reset values with the
+    // values from before it, so every check waits LOOK_BACK edges after the reset.
+    localparam int LOOK_BACK = 1;
+    logic [1:0] since_reset;
+    logic reset_recent;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            since_reset <= '0;
+        end else if (since_reset < LOOK_BACK) begin
+            since_reset <= since_reset + 1'b1;
+        end
+    end
+
+    assign reset_recent = !rst_n || (since_reset < LOOK_BACK);
+
     logic [WIDTH-1:0] history[DEPTH];
     logic [DEPTH-1:0] history_valid;
-    logic first_cycle;
     logic filled;
 
     assign filled = (fill >= skew);
@@ -38,10 +54,6 @@ module cpo_delay_line_sva #(
         end
     end
 
-    always_ff @(posedge clk) begin
-        first_cycle <= !rst_n;
-    end
-
     initial begin
         assert (DEPTH >= 2)
         else $error("delay line depth must be at least 2");
@@ -49,43 +61,48 @@ module cpo_delay_line_sva #(
 
     // Check the settings
     a_skew_range :
-    assert property (@(posedge clk) disable iff (!rst_n) record |-> (skew >= 1 && skew <= DEPTH));
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        record |-> (skew >= 1 && skew <= DEPTH));
 
     a_skew_stable :
-    assert property (@(posedge clk) disable iff (!rst_n) record && $past(record) |-> $stable(skew));
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        record && $past(record) |-> $stable(skew));
 
     a_skew_taken :
-    assert property (@(posedge clk) disable iff (!rst_n) record |-> skew_taken == skew);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        record |-> skew_taken == skew);
 
     // Check the pointers
     a_pointer_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         wr_ptr < DEPTH && rd_ptr < DEPTH && fill <= DEPTH);
 
     a_pointer_distance :
-    assert property (@(posedge clk) disable iff (!rst_n || first_cycle)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         skew >= 3 && skew <= DEPTH && $stable(
         skew
     ) |-> rd_ptr == (32'(wr_ptr) + DEPTH + 2 - 32'(skew)) % DEPTH);
 
     a_clear :
-    assert property (@(posedge clk) disable iff (!rst_n) !record |=> wr_ptr == 0 && fill == 0);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        !record |=> wr_ptr == 0 && fill == 0);
 
     a_fill_counts :
-    assert property (@(posedge clk) disable iff (!rst_n) record && fill < DEPTH |=> fill == $past(
-        fill
-    ) + 1);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        record && fill < DEPTH |=> fill == $past(fill) + 1);
 
     // Check the delay itself
     a_filled_after_skew :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         skew >= 1 && skew <= DEPTH |-> filled == history_valid[skew-1]);
 
     a_delayed_data :
-    assert property (@(posedge clk) disable iff (!rst_n) filled |-> out_data === history[skew-1]);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        filled |-> out_data === history[skew-1]);
 
     a_quiet_until_filled :
-    assert property (@(posedge clk) disable iff (!rst_n) !filled |-> out_data == '0);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        !filled |-> out_data == '0);
 
 endmodule
 

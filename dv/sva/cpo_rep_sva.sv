@@ -45,6 +45,23 @@ module cpo_rep_sva #(
     input logic [2*(`CPO_ID_W+`CPO_DATA_W+`CPO_RESP_W+1)-1:0] core_r
 );
 
+    // Hold the checks off until every look-back lies after the reset
+    // A synchronous reset leaves $past, $rose, $fell and $stable comparing reset values with the
+    // values from before it, so every check waits LOOK_BACK edges after the reset.
+    localparam int LOOK_BACK = 1;
+    logic [1:0] since_reset;
+    logic reset_recent;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            since_reset <= '0;
+        end else if (since_reset < LOOK_BACK) begin
+            since_reset <= since_reset + 1'b1;
+        end
+    end
+
+    assign reset_recent = !rst_n || (since_reset < LOOK_BACK);
+
     localparam int A_W = `CPO_AXI_A_W;
     localparam int WD_W = `CPO_AXI_WD_W;
     localparam int B_W = `CPO_ID_W + `CPO_RESP_W;
@@ -58,21 +75,21 @@ module cpo_rep_sva #(
     // Hold mux-side requests until taken
     for (genvar core = 0; core < 2; core++) begin : g_core
         a_aw_stable :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff ($sampled(reset_recent))
             m_axi_awvalid[core] && !m_axi_awready[core]
             |=> m_axi_awvalid[core] && $stable(
             mux_aw[core*A_W+:A_W]
         ));
 
         a_w_stable :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff ($sampled(reset_recent))
             m_axi_wvalid[core] && !m_axi_wready[core]
             |=> m_axi_wvalid[core] && $stable(
             mux_w[core*WD_W+:WD_W]
         ));
 
         a_ar_stable :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff ($sampled(reset_recent))
             m_axi_arvalid[core] && !m_axi_arready[core]
             |=> m_axi_arvalid[core] && $stable(
             mux_ar[core*A_W+:A_W]
@@ -81,89 +98,90 @@ module cpo_rep_sva #(
 
     // Hold the primary's responses until taken
     a_primary_b_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         s_axi_bvalid[0] && !s_axi_bready[0] |=> s_axi_bvalid[0] && $stable(
         core_b[0+:B_W]
     ));
 
     a_primary_r_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         s_axi_rvalid[0] && !s_axi_rready[0] |=> s_axi_rvalid[0] && $stable(
         core_r[0+:R_W]
     ));
 
     // Keep a sunk checker off the fabric
     a_checker_off_mux :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         checker_sunk |-> !m_axi_awvalid[1] && !m_axi_wvalid[1] && !m_axi_arvalid[1]);
 
     a_checker_slices_empty :
-    assert property (@(posedge clk) disable iff (!rst_n) checker_sunk |-> !checker_slices_busy);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        checker_sunk |-> !checker_slices_busy);
 
     a_no_fabric_response_to_checker :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         checker_sunk |-> !m_axi_bvalid[1] && !m_axi_rvalid[1]);
 
     // Use line B only once it holds skew cycles
     a_line_b_filled :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         lock_active && !chk_direct |-> line_b_filled);
 
     a_skew_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         rep_record |-> cfg_skew >= 1 && cfg_skew <= MAX_SKEW);
 
     // Pass the primary's requests straight through
     a_primary_requests :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         core_drain_req[0] == drain_req_p && core_flush_req[0] == flush_req_p);
 
     // Freeze and release interrupt levels
     a_primary_frozen :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         irq_freeze && $past(irq_freeze) && !offline_isolate[0] && !$past(offline_isolate[0])
         |-> $stable(core_irq[0+:IRQ_W]));
 
     a_primary_live :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         !irq_freeze |-> core_irq[0+:IRQ_W] == irq_sync[0+:IRQ_W]);
 
     a_checker_follows_frozen_primary :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         irq_freeze && (!lock_active || chk_direct) && (offline_isolate == 2'b00)
         |-> core_irq[IRQ_W+:IRQ_W] == core_irq[0+:IRQ_W]);
 
     // Cut an isolated core off the arbiter and present nothing to it
     for (genvar core = 0; core < 2; core++) begin : g_isolated
         a_isolated_off_mux :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff ($sampled(reset_recent))
             offline_isolate[core] |-> !m_axi_awvalid[core] && !m_axi_wvalid[core] &&
             !m_axi_arvalid[core]);
 
         a_isolated_quiet :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff ($sampled(reset_recent))
             offline_isolate[core] |-> !s_axi_awready[core] && !s_axi_wready[core] &&
             !s_axi_arready[core] && !s_axi_bvalid[core] && !s_axi_rvalid[core]);
 
         a_isolated_own_irq :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff ($sampled(reset_recent))
             offline_isolate[core] |-> core_irq[core*IRQ_W+:IRQ_W] == irq_sync[core*IRQ_W+:IRQ_W]);
 
         c_isolated :
-        cover property (@(posedge clk) disable iff (!rst_n) offline_isolate[core]);
+        cover property (@(posedge clk) disable iff ($sampled(reset_recent)) offline_isolate[core]);
     end
 
     a_isolated_split_only :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         offline_isolate != 2'b00 |-> !lock_active && !chk_cut && (offline_isolate != 2'b11));
 
     a_split_checker_live :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         !lock_active && !irq_freeze |-> core_irq[IRQ_W+:IRQ_W] == irq_sync[IRQ_W+:IRQ_W]);
 
     // Leave rollback with every checker request answered
     a_cut_ends_idle :
-    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent)) $fell(
         chk_cut
     ) |-> !$past(
         chk_outstanding

@@ -30,6 +30,23 @@ module cpo_bist_props_sva (
     input logic [`CPO_BIST_TMO_LOG_W-1:0] act_tmo_fetch
 );
 
+    // Hold the checks off until every look-back lies after the reset
+    // A synchronous reset leaves $past, $rose, $fell and $stable comparing reset values with the
+    // values from before it, so every check waits LOOK_BACK edges after the reset.
+    localparam int LOOK_BACK = 1;
+    logic [1:0] since_reset;
+    logic reset_recent;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            since_reset <= '0;
+        end else if (since_reset < LOOK_BACK) begin
+            since_reset <= since_reset + 1'b1;
+        end
+    end
+
+    assign reset_recent = !rst_n || (since_reset < LOOK_BACK);
+
     localparam int CORES = `CPO_BIST_CORES;
     localparam int CHAINS = `CPO_BIST_CHAINS;
     localparam int RESET_CYCLES = `CPO_BIST_RESET_CYCLES;
@@ -161,10 +178,11 @@ module cpo_bist_props_sva (
 
         // Handshake order
         a_req_falls_answered :
-        assert property (disable iff (!rst_n) $fell(offline_req[core]) |-> answered_reg);
+        assert property (disable iff ($sampled(reset_recent))
+            $fell(offline_req[core]) |-> answered_reg);
 
         a_req_rises_clear :
-        assert property (disable iff (!rst_n) $rose(
+        assert property (disable iff ($sampled(reset_recent)) $rose(
             offline_req[core]
         ) |-> $past(
             !offline_ack[core] && !offline_deny[core]
@@ -172,15 +190,16 @@ module cpo_bist_props_sva (
 
         // Exit reset before the release
         a_exit_reset_done :
-        assert property (disable iff (!rst_n) $fell(
+        assert property (disable iff ($sampled(reset_recent)) $fell(
             offline_req[core]
         ) && entered_reg |-> reset_done_reg && !core_reset[core]);
 
         a_reset_clocked :
-        assert property (disable iff (!rst_n) core_reset[core] |-> reset_cycle);
+        assert property (disable iff ($sampled(reset_recent)) core_reset[core] |-> reset_cycle);
 
         a_reset_length :
-        assert property (disable iff (!rst_n) reset_cycle |-> reset_run_reg < RESET_CYCLES);
+        assert property (disable iff ($sampled(reset_recent))
+            reset_cycle |-> reset_run_reg < RESET_CYCLES);
 
         // Functional values outside the core's own test
         a_untouched :
@@ -193,12 +212,13 @@ module cpo_bist_props_sva (
             core_test_mode[core]);
 
         c_exit_release :
-        cover property (disable iff (!rst_n) $fell(offline_req[core]) && entered_reg);
+        cover property (disable iff ($sampled(reset_recent))
+            $fell(offline_req[core]) && entered_reg);
     end
 
     // Check that every test ends within its bound
     a_busy_bound :
-    assert property (disable iff (!rst_n) busy |-> busy_count <= busy_bound);
+    assert property (disable iff ($sampled(reset_recent)) busy |-> busy_count <= busy_bound);
 
 endmodule
 

@@ -32,6 +32,23 @@ module cpo_commit_props_sva #(
     input logic [2*`CPO_ST_DATA_W-1:0] ck_st_rdata
 );
 
+    // Hold the checks off until every look-back lies after the reset
+    // A synchronous reset leaves $past, $rose, $fell and $stable comparing reset values with the
+    // values from before it, so every check waits LOOK_BACK edges after the reset.
+    localparam int LOOK_BACK = 1;
+    logic [1:0] since_reset;
+    logic reset_recent;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            since_reset <= '0;
+        end else if (since_reset < LOOK_BACK) begin
+            since_reset <= since_reset + 1'b1;
+        end
+    end
+
+    assign reset_recent = !rst_n || (since_reset < LOOK_BACK);
+
     localparam int DW = `CPO_ST_DATA_W;
     localparam int SW = `CPO_ST_ADDR_W;
     localparam int WORDS = `CPO_IMG_MAX;
@@ -163,20 +180,23 @@ module cpo_commit_props_sva #(
 
     // A commit follows matching states
     a_commit_in_checkpoint :
-    assert property (@(posedge clk) disable iff (!rst_n) epoch_commit |-> open && !committed);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        epoch_commit |-> open && !committed);
 
     a_commit_words_equal :
-    assert property (@(posedge clk) disable iff (!rst_n) epoch_commit |-> image_equal());
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        epoch_commit |-> image_equal());
 
     a_commit_no_mismatch :
-    assert property (@(posedge clk) disable iff (!rst_n) epoch_commit |-> !mismatch_seen);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        epoch_commit |-> !mismatch_seen);
 
     a_commit_no_cancel :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         epoch_commit |-> !cancel_seen && !rb_start && !ckpt_abort);
 
     a_commit_no_fault :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         epoch_commit |-> !fault_seen && !fault_event);
 
     // Rules the gate relies on
@@ -185,37 +205,40 @@ module cpo_commit_props_sva #(
         (!lock_active && !gate_discard && !epoch_commit && !cfg_load) [* 2]);
 
     a_commit_drained :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         epoch_commit |-> lock_active && !gate_discard && drained[0]);
 
     a_lock_rise_quiet :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         lock_active && !lock_q |-> !gate_discard && (&flushed));
 
     a_lock_fall_committed :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         !lock_active && lock_q |-> gate_discard || commit_quiet);
 
     a_discard_rise_in_lock :
-    assert property (@(posedge clk) disable iff (!rst_n) gate_discard && !discard_q |-> lock_active);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        gate_discard && !discard_q |-> lock_active);
 
     a_discard_fall_quiet :
-    assert property (@(posedge clk) disable iff (!rst_n) !gate_discard && discard_q |-> &flushed);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        !gate_discard && discard_q |-> &flushed);
 
     a_discard_rollback_length :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         !gate_discard && discard_q && !discard_by_fault |->
         discard_age >= int'(cfg_img_words) + ROLLBACK_EXTRA - 1);
 
     a_discard_fault_length :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
         !gate_discard && discard_q && discard_by_fault |-> discard_age >= CLEAR_MIN - 1);
 
     a_cfg_load_split :
-    assert property (@(posedge clk) disable iff (!rst_n) cfg_load |-> !lock_active);
+    assert property (@(posedge clk) disable iff ($sampled(reset_recent)) cfg_load |-> !lock_active);
 
     c_commit :
-    cover property (@(posedge clk) disable iff (!rst_n) epoch_commit && committed_before);
+    cover property (@(posedge clk) disable iff ($sampled(reset_recent))
+        epoch_commit && committed_before);
 
 endmodule
 
