@@ -41,8 +41,22 @@ module cpo_gate_dev_sva (
     a_hold_in_lock :
     assert property (lock_active && ar_valid && !issue_locked |-> 32'(held) >= 32'(cfg_skew) + 4);
 
+    // Note a read left waiting for ARREADY
+    logic presented;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            presented <= 1'b0;
+        end else begin
+            presented <= ar_valid && !ar_ready;
+        end
+    end
+
+    // Check the release conditions when a read is first presented
+    // A presented read must stay up until it is taken, so the conditions may fall meanwhile.
     a_no_issue_in_discard :
-    assert property (ar_valid && !issue_locked |-> !gate_discard && writes_clear && log_room);
+    assert property (ar_valid && !issue_locked && !presented |->
+        !gate_discard && writes_clear && log_room);
 
     a_load_when_free :
     assert property (load |-> !valid_reg);
