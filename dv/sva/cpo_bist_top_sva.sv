@@ -31,6 +31,7 @@ module cpo_bist_top_sva (
     input logic s_apb_penable,
     input logic s_apb_pwrite,
     input logic [`CPO_BIST_APB_ADDR_W-1:0] s_apb_paddr,
+    input logic [`CPO_BIST_APB_DATA_W-1:0] s_apb_pwdata,
     input logic s_apb_pready,
     input logic [`CPO_BIST_APB_DATA_W-1:0] s_apb_prdata,
     input logic s_apb_pslverr,
@@ -72,6 +73,8 @@ module cpo_bist_top_sva (
     logic r_fire;
     logic [9:0] outstanding_reg;
     logic status_read;
+    logic abort_write;
+    logic aborted_reg;
     logic [`CPO_BIST_RES_W-1:0] status_result;
     logic [`CPO_BIST_STEP_ID_W-1:0] status_step;
 
@@ -79,6 +82,8 @@ module cpo_bist_top_sva (
     assign r_fire = m_axi_rvalid && m_axi_rready;
     assign status_read = s_apb_psel && s_apb_penable && s_apb_pready && !s_apb_pwrite &&
         !s_apb_pslverr && (s_apb_paddr == `CPO_BIST_REG_STATUS);
+    assign abort_write = s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite &&
+        !s_apb_pslverr && (s_apb_paddr == `CPO_BIST_REG_CTRL) && s_apb_pwdata[1];
     assign status_result = s_apb_prdata[11:8];
     assign status_step = s_apb_prdata[7:4];
 
@@ -88,7 +93,9 @@ module cpo_bist_top_sva (
         if (!rst_n) begin
             seen_reset_reg <= 1'b1;
             outstanding_reg <= '0;
+            aborted_reg <= 1'b0;
         end else begin
+            aborted_reg <= (offline_req != '0) && (aborted_reg || abort_write);
             outstanding_reg <= outstanding_reg + (ar_fire ? {2'b00, m_axi_arlen} + 10'd1 : 10'd0) -
                 {9'd0, r_fire};
         end
@@ -227,8 +234,12 @@ module cpo_bist_top_sva (
         a_enter_together :
         assert property ($rose(core_test_mode[core]) |-> core_scan_en[core] && !core_clk_en[core]);
 
+        // Check the settle of an ENTER that no abort cuts short
+        // An abort written up to two cycles before test mode rises starts EXIT within the settle,
+        // and the exit resets the core with its clock running.
         a_enter_settle :
-        assert property ($rose(core_test_mode[core]) |-> !core_clk_en[core] [* 2]);
+        assert property ($rose(core_test_mode[core]) && !aborted_reg |->
+            !core_clk_en[core] [* 2]);
 
         // Check that a capture gives at most two pulses
         a_capture_pulses :
@@ -379,6 +390,7 @@ bind cpo_bist_top cpo_bist_top_sva u_top_sva (
     .s_apb_penable(s_apb_penable),
     .s_apb_pwrite(s_apb_pwrite),
     .s_apb_paddr(s_apb_paddr),
+    .s_apb_pwdata(s_apb_pwdata),
     .s_apb_pready(s_apb_pready),
     .s_apb_prdata(s_apb_prdata),
     .s_apb_pslverr(s_apb_pslverr),
