@@ -875,7 +875,8 @@ flight, and the task proves that the busy count plus this value never exceeds
 B. The helper invariants that make it inductive (settings in range, the
 units' copies of the settings, the sequencer step against the waveform phase
 and the request, the positions of the waveform counters, and the beat counts
-of the fetch unit) are asserted in the same task, so they are proved with it.
+of the fetch unit, and the sequencer's held fetch timeout against the wait
+timer) are asserted in the same task, so they are proved with it.
 ``exit_reset`` has two helper invariants of the same kind, tying the reset run
 to the waveform unit's exit count.
 
@@ -883,8 +884,8 @@ Results
 ~~~~~~~
 
 Run with ``make formal-bist`` (2 tasks at a time) on a host with 8 hardware
-threads under a load average near 30, on the current RTL. The target took
-about 2 minutes.
+threads under a load average near 50, on the current RTL. The target took
+78 s.
 
 .. list-table::
    :header-rows: 1
@@ -897,29 +898,29 @@ about 2 minutes.
      - Result
    * - ``progress``
      - smtbmc Bitwuzla, k = 3
-     - 106 s
-     - 95 s
+     - 54 s
+     - not recorded
      - pass, unbounded
    * - ``exit_reset``
      - ABC PDR
-     - 49 s
-     - 45 s
+     - 27 s
+     - not recorded
      - pass, unbounded
    * - ``cover_release``
      - smtbmc Bitwuzla
-     - 51 s
-     - 51 s
+     - 32 s
+     - not recorded
      - every cover reached, the release after test mode first at step 41
        (an abort during ENTER)
    * - ``clamp``
      - ABC PDR
-     - 15 s
-     - 12 s
+     - 10 s
+     - not recorded
      - pass, unbounded
    * - ``handshake``
      - ABC PDR
-     - 10 s
-     - 7 s
+     - 5 s
+     - not recorded
      - pass, unbounded
 
 No property failed on the RTL. ABC PDR did not prove ``progress`` in time:

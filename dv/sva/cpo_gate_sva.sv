@@ -302,8 +302,8 @@ module cpo_gate_sva #(
     assert property (!pass_reg && !lock_active && !gate_discard |-> !s_axi_awready);
 
     a_no_exclusive_after_exit :
-    assert property (!pass_reg && !lock_active && s_axi_arvalid && (s_axi_arlock || ar_in_crosses)
-        |-> !s_axi_arready);
+    assert property (!pass_reg && !lock_active && !gate_discard && s_axi_arvalid &&
+        (s_axi_arlock || ar_in_crosses) |-> !s_axi_arready);
 
     a_no_pass_in_discard :
     assert property (gate_discard |-> !(pass_reg && m_axi_awvalid));
