@@ -388,7 +388,10 @@ a failure of the test.
      - ``gate.device_read_hold`` (both sizes), ``review_device_addr_flip``
        and ``device_hold_skews`` fail on ``a_hold_in_lock``.
        ``gate.discard_state`` passes.
-     - All five pass, so the testbench alone does not show the row.
+     - ``device_hold_skews`` fails on its own check of the hold at the
+       ports, skew + 10 cycles from the primary's port to the fabric ("a
+       locked device read reached the fabric before skew + 10 cycles had
+       passed"). The other four pass.
    * - B1
      - An offline request is acknowledged at the drain ack, with no flush step
        (one line of ``cpo_seq.v``).
@@ -406,9 +409,8 @@ drained core keeps its waiting device load un-retired, and a drain discards
 un-retired work) lives in the core models of the testbench, not in the RTL, so
 it has no fault either.
 
-Every fault is shown with the checkers. Without them, row 12 is not shown and
-the other rows are, so ``make review-faults-bare`` fails today. The results of
-rows 3 and 12 above come from the runner with ``--only 3,12``, with and without
+Every fault is shown with the checkers and without them. The results of rows 3
+and 12 above come from the runner with ``--only 3,12``, with and without
 ``--without-checkers``, on seed 1. Row B1's result comes from the runner with
 ``--only B1``, with the checkers, on seed 1. ``device_compare_replay`` also fails on its
 copy at seeds 2 and 3, and both new tests pass on the design at seeds 1 to 3

@@ -178,10 +178,10 @@ task automatic test_device_hold_skews;
         if (cycle - start > 40000) fail("too few device reads reached the fabric in lock");
       end
       $sformat(text, "skew %0d: %0d device reads held %0d to %0d cycles, required at least %0d",
-               skew, device_hold_count, device_hold_min, device_hold_max, skew + 4);
+               skew, device_hold_count, device_hold_min, device_hold_max, skew + 10);
       note(text);
-      if (device_hold_min < skew + 4)
-        tb_error("a locked device read reached the fabric before skew + 4 cycles had passed");
+      if (device_hold_min < skew + 10)
+        tb_error("a locked device read reached the fabric before skew + 10 cycles had passed");
       exit_lock(0);
       run_cycles(300);
     end
