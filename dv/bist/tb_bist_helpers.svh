@@ -158,7 +158,8 @@ task automatic prepare(input [3:0] result);
   end
 endtask
 
-task automatic start_test;
+// Set the models and the monitor up for the test about to start
+task automatic start_setup;
   begin
     if (mem.outstanding != 0) tb_error("a burst was still outstanding when a test started");
     mem.stream_base = s_base;
@@ -175,6 +176,12 @@ task automatic start_test;
     start_captures = capture_count(s_core);
     start_resets = reset_count(s_core);
     monitor_arm(want_complete);
+  end
+endtask
+
+task automatic start_test;
+  begin
+    start_setup;
     apb_write(`CPO_BIST_REG_CTRL, 32'd1);
     mon_start = apb_cycle;
     note("test started");

@@ -279,6 +279,7 @@ module tb_bist;
   `include "tb_bist_tests_run.svh"
   `include "tb_bist_tests_ctrl.svh"
   `include "tb_bist_tests_regs.svh"
+  `include "tb_bist_tests_meet.svh"
 
   // Collect model errors
   always @(posedge clk) begin : collect_errors
@@ -327,7 +328,7 @@ module tb_bist;
 
   // Start every test group at once. Each group runs the named test or returns at once, and
   // each runs in a process of its own so that the simulator compiles them separately.
-  localparam TEST_GROUPS = 3;
+  localparam TEST_GROUPS = 4;
   reg tests_start;
   integer groups_done;
   integer tests_found;
@@ -344,6 +345,7 @@ module tb_bist;
   `TB_BIST_GROUP(run)
   `TB_BIST_GROUP(ctrl)
   `TB_BIST_GROUP(regs)
+  `TB_BIST_GROUP(meet)
 
   initial begin : main
     finished = 1'b0;
