@@ -444,19 +444,53 @@ task automatic reset_pulse(input integer length, input [11:0] address, input [31
   end
 endtask
 
-// A PRPG test at DIVIDER 2 that passes, then a reset, then the same test again
+// Take the settings' reset values as the next test's
+task automatic reset_settings;
+  begin
+    s_core = 2'd0;
+    s_mode = `CPO_BIST_MODE_PRPG;
+    s_chain_first = 1'b0;
+    s_pulses = 2'd1;
+    s_settle = 4'd2;
+    s_divider = 5'd1;
+    s_init = 4'd0;
+    s_length = 17'd16;
+    s_patterns = 25'd1;
+    s_seed = 64'd1;
+    s_mask = 64'd0;
+    s_base = 40'd0;
+    s_expect = 64'd0;
+    s_offline_log = 5'd16;
+    s_fetch_log = 5'd16;
+  end
+endtask
+
+// A PRPG test at DIVIDER 2 that passes, then a reset, then a test at once
 task automatic test_reset_after_pass;
   integer length;
   begin
     svc(SVC_BOOT, 0);
-    s_divider = 5'd2;
     for (length = 1; length <= 5; length = length + 4) begin
-      $display("[%0d] a passing test, then a reset of %0d cycles", cycle, length);
+      $display("[%0d] a passing test at divider 2, then a reset of %0d cycles", cycle, length);
+      s_divider = 5'd2;
       svc(SVC_RUN, `RES(PASS));
+      save_settings;
       @(negedge clk);
       reset_pulse(length, `CPO_BIST_REG_SEED_LO, 32'd1);
-      expect_reset_values;
-      note("the test right after the reset passes");
+
+      note("a test started at once with the settings at reset");
+      reset_settings;
+      svc(SVC_REF, 0);
+      want_result = ref_signature == 64'd0 ? `RES(PASS) : `RES(SIG_FAIL);
+      want_pending = 1'b0;
+      want_entered = 1'b1;
+      want_complete = 1'b1;
+      svc(SVC_START, 0);
+      svc(SVC_FINISH, 0);
+      svc(SVC_READBACK, 0);
+
+      note("the test of before the reset passes again");
+      restore_settings;
       svc(SVC_RUN, `RES(PASS));
     end
   end
