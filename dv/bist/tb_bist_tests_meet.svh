@@ -90,7 +90,8 @@ task automatic slow_stream;
 endtask
 
 // An abort swept across the cycle in which a fetch timeout is taken. At DIVIDER 1 the step
-// after the strobe of cycle s is due in s + 1, so it has waited 2^8 cycles at the end of s + 256.
+// after the strobe of cycle s begins its wait in its own strobe cycle, s + 1, so the timeout is
+// taken in s + 1 + 2^8.
 task automatic test_abort_fetch_timeout_sweep;
   localparam WAIT = 256;
   reg [63:0] stall_offset;
@@ -114,7 +115,7 @@ task automatic test_abort_fetch_timeout_sweep;
     svc(SVC_WAIT_END, 0);
     stall_offset = mon_last_strobe - mon_start;
     $display("measured: last strobe %0d cycles after the start", stall_offset);
-    expect_exit_window(mon_last_strobe + WAIT, "the fetch timeout");
+    expect_exit_window(mon_last_strobe + 1 + WAIT, "the fetch timeout");
     svc(SVC_RESULTS, 0);
     svc(SVC_CLEAR, 0);
 
@@ -126,7 +127,7 @@ task automatic test_abort_fetch_timeout_sweep;
       svc(SVC_PREPARE, index < 3 ? `RES(ABORTED) : `RES(FETCH_TMO));
       svc(SVC_START, 0);
       slow_stream;
-      timeout_cycle = mon_start + stall_offset + WAIT;
+      timeout_cycle = mon_start + stall_offset + 1 + WAIT;
       abort_cycle = timeout_cycle - 3 + index;
       abort_at(abort_cycle);
       svc(SVC_WAIT_END, 0);
@@ -227,6 +228,26 @@ task automatic test_abort_offline_timeout_sweep;
       expect_status(`RES(OFFLINE_TMO), 1'b0, 1'b0);
       svc(SVC_CLEAR, 0);
     end
+
+    note("an ack seen in R + 255 is in time");
+    offline.answer_delay[0] = WAIT - 1;
+    svc(SVC_RUN, `RES(PASS));
+    if (offline.answer_rise[0] != mon_req_rise + WAIT - 1) tb_error("the ack missed its cycle");
+
+    note("an ack seen in R + 256 is not");
+    offline.answer_delay[0] = WAIT;
+    svc(SVC_PREPARE, `RES(OFFLINE_TMO));
+    svc(SVC_START, 0);
+    svc(SVC_WAIT_END, 0);
+    if (offline.answer_rise[0] != mon_req_rise + WAIT) tb_error("the ack missed its cycle");
+    wait (mon_answer_fall != 64'd0);
+    wait_cycles(4);
+    if (mon_entered) tb_error("test mode entered after an offline timeout");
+    expect_status(`RES(OFFLINE_TMO), 1'b0, 1'b0);
+    apb_expect(`CPO_BIST_REG_FAULT_STATUS, 32'd1, 32'hFFFF_FFFF);
+    test_count = test_count + 1;
+    apb_expect(`CPO_BIST_REG_TEST_COUNT, test_count, 32'hFFFF_FFFF);
+    svc(SVC_CLEAR, 0);
 
     note("the next test passes");
     offline.answer_delay[0] = 8;
