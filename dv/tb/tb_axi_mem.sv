@@ -80,6 +80,7 @@ module tb_axi_mem (
   reg [63:0] rng;
   integer dev_latency;
   reg write_stall;
+  reg read_stall;
   reg b_hold;
   reg b_error_next;
 
@@ -89,6 +90,7 @@ module tb_axi_mem (
   integer device_pops;
   integer device_pops_at[0:`TB_DEV_BYTES/8-1];
   integer device_writes;
+  integer device_reads;
   integer writes_done;
   integer reads_done;
   integer b_errors_sent;
@@ -315,6 +317,8 @@ module tb_axi_mem (
     dev_latency = 0;
     write_stall = 1'b0;
     b_hold = 1'b0;
+    read_stall = 1'b0;
+    device_reads = 0;
     b_error_next = 1'b0;
     b_next_seq = 0;
     rd_next_seq = 0;
@@ -440,6 +444,7 @@ module tb_axi_mem (
         rd_len[slot] = s_axi_arlen;
         rd_size[slot] = s_axi_arsize;
         rd_dev[slot] = is_device(s_axi_araddr);
+        if (is_device(s_axi_araddr)) device_reads = device_reads + 1;
         rd_excl[slot] = s_axi_arlock;
         if (s_axi_arlock) begin
           excl_reserved = 1'b1;
@@ -514,7 +519,7 @@ module tb_axi_mem (
 
       // Backpressure
       s_axi_awready <= chance(ready_permille) && !write_stall;
-      s_axi_arready <= chance(ready_permille);
+      s_axi_arready <= chance(ready_permille) && !read_stall;
       s_axi_wready <= chance(ready_permille) && (w_always || wa_head != wa_tail || aw_fire) &&
           !write_stall;
     end

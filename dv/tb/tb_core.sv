@@ -32,7 +32,7 @@ module tb_core (
     input wire [`CPO_ID_W-1:0] m_axi_bid,
     input wire [`CPO_RESP_W-1:0] m_axi_bresp,
     input wire m_axi_bvalid,
-    output reg m_axi_bready,
+    output wire m_axi_bready,
     output reg [`CPO_ID_W-1:0] m_axi_arid,
     output reg [`CPO_ADDR_W-1:0] m_axi_araddr,
     output reg [`CPO_LEN_W-1:0] m_axi_arlen,
@@ -48,7 +48,7 @@ module tb_core (
     input wire [`CPO_RESP_W-1:0] m_axi_rresp,
     input wire m_axi_rlast,
     input wire m_axi_rvalid,
-    output reg m_axi_rready,
+    output wire m_axi_rready,
 
     // Retire port
     output reg [`CPO_RET_SLOTS-1:0] ret_valid,
@@ -135,6 +135,33 @@ module tb_core (
   reg [1:0] excl_bresp;
   reg ar_lock;
   reg wq_lock[0:WQ_DEPTH-1];
+
+  // Reads the program never made, issued at a chosen cycle and watched by a test
+  localparam PROBES = 2;
+  reg probe_armed[0:PROBES-1];
+  reg probe_pending[0:PROBES-1];
+  reg [63:0] probe_at[0:PROBES-1];
+  reg [5:0] probe_id[0:PROBES-1];
+  reg [39:0] probe_addr[0:PROBES-1];
+  reg [7:0] probe_len[0:PROBES-1];
+  reg [2:0] probe_size[0:PROBES-1];
+  reg probe_lock[0:PROBES-1];
+  integer probe_slot[0:PROBES-1];
+  reg [63:0] probe_taken[0:PROBES-1];
+  reg [63:0] probe_done_at[0:PROBES-1];
+  integer probe_beats[0:PROBES-1];
+  integer probe_slverr[0:PROBES-1];
+  integer probe_other_resp[0:PROBES-1];
+  integer probe_last_bad[0:PROBES-1];
+  reg [127:0] probe_data[0:PROBES*4-1];
+
+  // Response readies pulled low by a test, outside the program
+  reg bready_reg;
+  reg rready_reg;
+  reg bready_drop;
+  reg rready_drop;
+  assign m_axi_bready = bready_reg && !bready_drop;
+  assign m_axi_rready = rready_reg && !rready_drop;
 
   // Divergence injection
   reg [4:0] inj_kind;
@@ -495,8 +522,8 @@ module tb_core (
       m_axi_araddr <= scramble_state[55:16];
       m_axi_arlen <= scramble_state[31:24];
       m_axi_arcache <= scramble_state[35:32];
-      m_axi_bready <= scramble_state[4];
-      m_axi_rready <= scramble_state[5];
+      bready_reg <= scramble_state[4];
+      rready_reg <= scramble_state[5];
       drain_ack <= scramble_state[6];
       flush_ack <= scramble_state[7];
     end
@@ -1021,6 +1048,7 @@ module tb_core (
           oldest = index;
       if (oldest < 0) model_error("R with no outstanding read of its ID");
       else begin
+        probe_r_beat(oldest);
         if (m_axi_rlast != (ord_beats[oldest] == 9'd1)) model_error("RLAST on the wrong beat");
         if (m_axi_rresp != `CPO_RESP_OKAY) r_errors = r_errors + 1;
         masked = m_axi_rdata & strb_bits(ord_line_fill[oldest] ? 16'hFFFF :
@@ -1061,6 +1089,10 @@ module tb_core (
     begin
       for (index = 0; index < IMAGE; index = index + 1) image[index] = boot_image[index];
       control_word = 64'd0;
+      for (index = 0; index < PROBES; index = index + 1) begin
+        probe_armed[index] = 1'b0;
+        probe_pending[index] = 1'b0;
+      end
       rob_head = 0;
       rob_count = 0;
       issue_index = 0;
@@ -1205,8 +1237,8 @@ module tb_core (
         rready_next = 1'b0;
         inj_fired(cycle + 64'd1);
       end
-      m_axi_bready <= bready_next;
-      m_axi_rready <= rready_next;
+      bready_reg <= bready_next;
+      rready_reg <= rready_next;
 
       // Retire port
       if (slots > 0 && inj_now(`TB_INJ_RETIRE)) begin
@@ -1228,6 +1260,104 @@ module tb_core (
       ret_rd <= rrd;
       ret_wen <= rwen;
       ret_wdata <= rwdata;
+    end
+  endtask
+
+  // Arm a probe read, shown on AR from cycle 'at' once the channel is free
+  task automatic probe_arm(input integer index, input [63:0] at, input [5:0] id, input [39:0] addr,
+                           input [7:0] len, input [2:0] size, input lock);
+    integer beat;
+    begin
+      probe_at[index] = at;
+      probe_id[index] = id;
+      probe_addr[index] = addr;
+      probe_len[index] = len;
+      probe_size[index] = size;
+      probe_lock[index] = lock;
+      probe_taken[index] = 64'hFFFF_FFFF_FFFF_FFFF;
+      probe_done_at[index] = 64'hFFFF_FFFF_FFFF_FFFF;
+      probe_beats[index] = 0;
+      probe_slverr[index] = 0;
+      probe_other_resp[index] = 0;
+      probe_last_bad[index] = 0;
+      for (beat = 0; beat < 4; beat = beat + 1) probe_data[index*4+beat] = 128'd0;
+      probe_pending[index] = 1'b0;
+      probe_armed[index] = 1'b1;
+    end
+  endtask
+
+  // Issue the first armed probe that is due
+  task automatic probe_issue;
+    integer index;
+    integer found;
+    integer entry;
+    reg issued;
+    begin
+      issued = 1'b0;
+      for (index = 0; index < PROBES; index = index + 1)
+        if (!issued && probe_armed[index] && cycle + 64'd1 >= probe_at[index]) begin
+          found = 0;
+          for (entry = MAX_READS - 1; entry >= 0; entry = entry - 1) if (!ord_valid[entry]) found = entry;
+          ord_valid[found] = 1'b1;
+          ord_id[found] = probe_id[index];
+          ord_addr[found] = probe_addr[index];
+          ord_line[found] = line_of(probe_addr[index]);
+          ord_size[found] = probe_size[index];
+          ord_beats[found] = {1'b0, probe_len[index]} + 9'd1;
+          ord_rob[found] = 0;
+          ord_discard[found] = 1'b1;
+          ord_dev[found] = 1'b0;
+          ord_line_fill[found] = 1'b0;
+          ord_fold[found] = 64'd0;
+          count_read(found, 1);
+          ord_seq[found] = read_seq;
+          read_seq = read_seq + 1;
+          ord_count = ord_count + 1;
+          ar_pending = 1'b1;
+          ar_lock = probe_lock[index];
+          ar_id = probe_id[index];
+          ar_addr = probe_addr[index];
+          ar_len = probe_len[index];
+          ar_size = probe_size[index];
+          ar_cache = 4'b1111;
+          probe_slot[index] = found;
+          probe_armed[index] = 1'b0;
+          probe_pending[index] = 1'b1;
+          issued = 1'b1;
+        end
+    end
+  endtask
+
+  // Note the cycle in which a probe's AR is taken
+  task automatic probe_ar_taken;
+    integer index;
+    begin
+      for (index = 0; index < PROBES; index = index + 1)
+        if (probe_pending[index] && probe_taken[index] == 64'hFFFF_FFFF_FFFF_FFFF &&
+            ar_slot() == probe_slot[index])
+          probe_taken[index] = cycle;
+    end
+  endtask
+
+  // Record a beat of a probe read
+  task automatic probe_r_beat(input integer entry);
+    integer index;
+    begin
+      for (index = 0; index < PROBES; index = index + 1)
+        if (probe_pending[index] && probe_slot[index] == entry) begin
+          if (probe_beats[index] < 4) probe_data[index*4+probe_beats[index]] = m_axi_rdata;
+          if (m_axi_rresp == `CPO_RESP_SLVERR) probe_slverr[index] = probe_slverr[index] + 1;
+          else if (m_axi_rresp != `CPO_RESP_OKAY && !(probe_lock[index] &&
+                                                      m_axi_rresp == `CPO_RESP_EXOKAY))
+            probe_other_resp[index] = probe_other_resp[index] + 1;
+          if (m_axi_rlast != (probe_beats[index] == probe_len[index]))
+            probe_last_bad[index] = probe_last_bad[index] + 1;
+          probe_beats[index] = probe_beats[index] + 1;
+          if (m_axi_rlast || probe_beats[index] > probe_len[index]) begin
+            probe_pending[index] = 1'b0;
+            probe_done_at[index] = cycle;
+          end
+        end
     end
   endtask
 
@@ -1413,8 +1543,10 @@ module tb_core (
     m_axi_awvalid = 1'b0;
     m_axi_wvalid = 1'b0;
     m_axi_arvalid = 1'b0;
-    m_axi_bready = 1'b0;
-    m_axi_rready = 1'b0;
+    bready_reg = 1'b0;
+    rready_reg = 1'b0;
+    bready_drop = 1'b0;
+    rready_drop = 1'b0;
     ret_valid = '0;
     ret_pc = '0;
     ret_insn = '0;
@@ -1509,6 +1641,7 @@ module tb_core (
         end else w_beat = w_beat + 1;
       end
       if (ar_fire) begin
+        probe_ar_taken();
         ar_pending = 1'b0;
         ar_lock = 1'b0;
           inj_ar_live = 1'b0;
@@ -1602,6 +1735,7 @@ module tb_core (
 
       // Issue loads and decode ahead
       if (!stopped) begin
+        if (!ar_pending && ord_count < MAX_READS) probe_issue();
         if (!ar_pending && ord_count < MAX_READS && inj_now(`TB_INJ_EXTRA_AR)) begin
           extra_read();
           inj_fired(cycle + 64'd1);

@@ -91,6 +91,9 @@ module tb_ref (
   integer image_words;
   reg check_reads;
 
+  // Read IDs whose data a test checks itself, because the gate may refuse those reads
+  reg [63:0] unchecked_ids;
+
   // Observations
   integer error_count;
   reg [8*128-1:0] error_text;
@@ -633,6 +636,7 @@ module tb_ref (
         rq_dev[found] = !s_axi_arcache[core*4+`CPO_CACHE_MODIFIABLE];
         rq_release[found] = primary_releases;
         rq_skip[found] = !check_reads || control_wt[role] && role == 1;
+        if (unchecked_ids[rq_id[found]]) rq_skip[found] = 1'b1;
         rq_seq[found] = read_seq;
         read_seq = read_seq + 1;
         for (beat = 0; beat < 4; beat = beat + 1) begin
@@ -747,6 +751,7 @@ module tb_ref (
     read_seq = 0;
     image_words = 512;
     check_reads = 1'b1;
+    unchecked_ids = 64'd0;
     in_reset = 1'b0;
     fill(64'd0, 1'b0);
     clear_state();

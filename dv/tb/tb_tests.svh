@@ -926,6 +926,7 @@ endtask
 `include "tb_tests_faultread.svh"
 `include "tb_tests_offline.svh"
 `include "tb_tests_bootbusy.svh"
+`include "tb_tests_mends.svh"
 
 task automatic run_base_test(output reg found);
   integer argument;

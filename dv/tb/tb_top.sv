@@ -421,7 +421,7 @@ module tb_top;
   reg check_device_pops;
 
   // Test groups
-  localparam TEST_GROUPS = 12;
+  localparam TEST_GROUPS = 13;
   reg tests_start;
   integer groups_done;
   integer tests_found;
@@ -507,6 +507,7 @@ module tb_top;
   `TB_TEST_GROUP(faultread)
   `TB_TEST_GROUP(offline)
   `TB_TEST_GROUP(bootbusy)
+  `TB_TEST_GROUP(mends)
 
   // Hand a composite helper to the helper service and wait for it to finish
   task automatic helper_call(input [4:0] op, input integer arg0, input integer arg1,
