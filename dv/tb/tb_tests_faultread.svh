@@ -166,6 +166,7 @@ task automatic test_fault_discard_reads;
   integer base;
   reg [63:0] limit;
   reg [63:0] drain_rise;
+  reg [31:0] mismatch_time;
   reg [8*128-1:0] text;
   begin
     log_set_boot(0, `FAULTREAD_PBOOT, `FAULTREAD_BOOT);
@@ -199,6 +200,7 @@ task automatic test_fault_discard_reads;
       core_disarm(1);
       run_cycles(200);
       reg_expect(pair_reg(0, `CPO_REG_FAULT_CAUSE), {1'b1, 27'd0, `CPO_CAUSE_RETRY_LIMIT}, 32'hFFFF_FFFF);
+      reg_read(pair_reg(0, `CPO_REG_MISMATCH_TIME), mismatch_time);
       note("releasing the write responses and clearing the fault");
       pair_slot[0].mem.b_hold = 1'b0;
       run_cycles(100);
@@ -207,12 +209,14 @@ task automatic test_fault_discard_reads;
       fabric_timing(0, 10'd750, 2, 24);
 
       // Compare with the committed image and the drain rule
-      $sformat(text, "round %0d: drain rose %0d, fault_o %0d, beats checked %0d, discarded bytes dropped %0d, kept %0d, mixed %0d, wrong %0d",
-               round, drain_rise, fault_cycle, faultread_checked, faultread_dropped, faultread_kept,
-               faultread_mixed, faultread_wrong);
+      $sformat(text, "round %0d: mismatch %0d, drain rose %0d, fault_o %0d, beats checked %0d, discarded bytes dropped %0d, kept %0d, mixed %0d, wrong %0d",
+               round, mismatch_time, drain_rise, fault_cycle, faultread_checked, faultread_dropped,
+               faultread_kept, faultread_mixed, faultread_wrong);
       note(text);
-      if (drain_rise == 64'd0 || drain_rise >= fault_cycle)
-        tb_error("the primary was not held before fault_o showed the fault");
+      if (drain_rise != mismatch_time + 64'd1)
+        tb_error("the primary's drain request did not rise in MISMATCH_TIME + 1");
+      if (fault_cycle != mismatch_time + 64'd4)
+        tb_error("fault_o did not show the retry-limit fault in MISMATCH_TIME + 4");
       if (faultread_epoch_errors != 0)
         tb_error("a read taken before the fault returned other than the open epoch's bytes");
       if (faultread_wrong != 0) tb_error("a read in fault mode returned bytes other than the committed image");
