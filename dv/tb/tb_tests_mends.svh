@@ -277,6 +277,7 @@ task automatic test_refused_read_discard;
   reg [31:0] count_before;
   reg [31:0] count_after;
   reg [31:0] rollbacks;
+  reg [63:0] limit;
   reg done;
   reg [8*160-1:0] text;
   begin
@@ -299,6 +300,11 @@ task automatic test_refused_read_discard;
       mends_probe(2, 0, at + offset, `MENDS_ODD_ID, `MENDS_QUIET_BASE + 40'h1F0, 8'd1, 3'd4, 1'b0);
       mends_probe(3, 0, at + offset + skew, `MENDS_ODD_ID, `MENDS_QUIET_BASE + 40'h1F0, 8'd1, 3'd4,
                   1'b0);
+
+      // Wait for the injection, which waits for the checker's next retire beat
+      limit = cycle + 64'd4000;
+      while (core_slot[3].core.inj_armed && cycle < limit) @(posedge clk);
+      if (core_slot[3].core.inj_armed) tb_error("the checker retired nothing after the injection was armed");
       run_cycles(200);
       wait_mode(1, `CPO_MODE_LOCK, 20000);
       core_disarm(3);
