@@ -160,16 +160,18 @@ covers the flow alone.
 Results
 -------
 
-Measured with ``make pnr-RUN`` for each run on the RTL of this release, and summed up with
-``make pnr-report``, on a shared machine with three threads a run and two runs at a time. All
-runs take the clock at 2,222 ps.
+Measured with ``make pnr-RUN`` for each run, and summed up with ``make pnr-report``, on a
+shared machine with two to four threads a run and up to three runs at a time. The runs of
+``cpo_cmp``, ``cpo_gate_read``, ``cpo_gate``, ``cpo_pair``, ``cpo_top`` and
+``cpo_bist_top`` were made on the present RTL. The other units' RTL has not changed since
+their runs below. All runs take the clock at 2,222 ps.
 
 ===================  =======  ======  ========  =======  ===  ======
 Run                  Cells    Macros  Area um2  Nets     DRC  Wall s
 ===================  =======  ======  ========  =======  ===  ======
 ``cpo_sync``         101      0       14.9      119      0    144
 ``cpo_seq``          998      0       120.4     1,079    0    62
-``cpo_cmp``          1,478    0       159.7     2,183    0    49
+``cpo_cmp``          1,506    0       163.9     2,216    0    36
 ``cpo_axi_mux``      4,617    0       580.5     5,341    0    55
 ``cpo_ckpt``         5,825    4       3,617.4   6,350    0    61
 ``cpo_regs``         6,596    0       873.1     6,797    0    63
@@ -177,13 +179,13 @@ Run                  Cells    Macros  Area um2  Nets     DRC  Wall s
 ``cpo_log``          11,971   0       1,640.9   12,422   0    76
 ``cpo_gate_dev``     435      0       50.9      521      0    57
 ``cpo_gate_intake``  2,764    0       282.5     2,999    0    74
-``cpo_gate_read``    26,429   0       2,923.0   35,794   0    96
+``cpo_gate_read``    26,243   0       2,897.3   35,609   0    64
 ``cpo_gate_drain``   11,834   0       1,700.1   12,486   0    84
 ``cpo_gate_fwd``     25,637   0       3,380.7   27,590   0    141
 ``cpo_rep``          48,658   8       7,132.6   51,919   0    119
-``cpo_gate``         93,066   20      18,412.9  95,491   0    307
-``cpo_pair``         174,176  32      32,794.9  179,224  0    317
-``cpo_top``          353,708  64      66,351.7  363,427  0    703
+``cpo_gate``         91,905   20      18,410.3  94,329   0    126
+``cpo_pair``         168,903  32      32,404.5  174,509  0    181
+``cpo_top``          351,739  64      66,128.0  362,576  0    531
 ===================  =======  ======  ========  =======  ===  ======
 
 ===================  ======  ===========  ===========  ==========  ==========
@@ -193,8 +195,8 @@ Run                  Corner  Setup worst  Setup total  Hold worst  Hold total
 \                    BC      1,666.3      0.0          23.7        0.0
 ``cpo_seq``          WC      1,104.7      0.0          45.6        0.0
 \                    BC      1,230.4      0.0          26.0        0.0
-``cpo_cmp``          WC      1,093.0      0.0          37.8        0.0
-\                    BC      1,442.4      0.0          25.3        0.0
+``cpo_cmp``          WC      1,205.9      0.0          38.3        0.0
+\                    BC      1,501.2      0.0          26.0        0.0
 ``cpo_axi_mux``      WC      945.9        0.0          41.1        0.0
 \                    BC      1,143.9      0.0          26.5        0.0
 ``cpo_ckpt``         WC      1,009.9      0.0          38.7        0.0
@@ -209,44 +211,41 @@ Run                  Corner  Setup worst  Setup total  Hold worst  Hold total
 \                    BC      1,236.0      0.0          34.4        0.0
 ``cpo_gate_intake``  WC      1,028.3      0.0          50.4        0.0
 \                    BC      1,187.6      0.0          32.4        0.0
-``cpo_gate_read``    WC      405.9        0.0          33.9        0.0
-\                    BC      903.7        0.0          29.1        0.0
+``cpo_gate_read``    WC      493.6        0.0          43.2        0.0
+\                    BC      926.4        0.0          28.8        0.0
 ``cpo_gate_drain``   WC      1,029.2      0.0          39.3        0.0
 \                    BC      1,191.5      0.0          22.1        0.0
 ``cpo_gate_fwd``     WC      578.2        0.0          40.6        0.0
 \                    BC      963.0        0.0          32.2        0.0
 ``cpo_rep``          WC      888.4        0.0          31.8        0.0
 \                    BC      1,120.8      0.0          20.8        0.0
-``cpo_gate``         WC      745.6        0.0          28.7        0.0
-\                    BC      1,060.3      0.0          20.4        0.0
-``cpo_pair``         WC      682.4        0.0          34.2        0.0
-\                    BC      1,191.4      0.0          19.2        0.0
-``cpo_top``          WC      681.9        0.0          33.4        0.0
-\                    BC      1,089.5      0.0          20.1        0.0
+``cpo_gate``         WC      724.5        0.0          25.2        0.0
+\                    BC      1,048.3      0.0          20.1        0.0
+``cpo_pair``         WC      721.4        0.0          44.5        0.0
+\                    BC      1,208.4      0.0          19.7        0.0
+``cpo_top``          WC      638.1        0.0          36.3        0.0
+\                    BC      1,070.3      0.0          19.4        0.0
 ===================  ======  ===========  ===========  ==========  ==========
 
 The logic BIST controller, laid out whole from its own file list and constraints with
-``make pnr-cpo_bist_top`` on the RTL of this release:
+``make pnr-cpo_bist_top`` on the present RTL:
 
 ================  ======  ======  ========  ======  ===  ======
 Run               Cells   Macros  Area um2  Nets    DRC  Wall s
 ================  ======  ======  ========  ======  ===  ======
-``cpo_bist_top``  24,366  0       3,490.6   24,914  0    105
+``cpo_bist_top``  24,460  0       3,491.1   25,008  0    102
 ================  ======  ======  ========  ======  ===  ======
 
 ================  ======  ===========  ===========  ==========  ==========
 Run               Corner  Setup worst  Setup total  Hold worst  Hold total
 ================  ======  ===========  ===========  ==========  ==========
-``cpo_bist_top``  WC      721.8        0.0          37.0        0.0
-\                 BC      1,292.8      0.0          22.2        0.0
+``cpo_bist_top``  WC      742.3        0.0          42.7        0.0
+\                 BC      1,322.4      0.0          21.0        0.0
 ================  ======  ===========  ===========  ==========  ==========
 
 Slack is in picoseconds. Every run passes: every net is routed, the router reports no DRC
 violation, and no setup or hold slack is negative at either corner. The worst setup slack is
-405.9 ps (``cpo_gate_read``, ``WC``), and the worst hold slack 19.2 ps (``cpo_pair``, ``BC``). The whole top and the whole pair meet
-the clock with more setup slack than the whole gate laid out alone, because a unit laid out
-alone sees port delays of a fifth of the cycle on both sides, while inside the top most of its
-ports face registers nearby.
+493.6 ps (``cpo_gate_read``, ``WC``), and the worst hold slack 19.4 ps (``cpo_top``, ``BC``).
 
 Every routed netlist of these runs was proved equal to its RTL with ``make equiv-pnr-RUN``
 (*Netlist sign-off*).
@@ -314,8 +313,8 @@ tracks off their pins and put each pin on an ``M4`` track. Note that the ``M4`` 
 matches no column stops the floorplan, so a renamed wrapper or a new macro needs a column in
 the script.
 
-Both runs passed at the first attempt, on the RTL before the timing changes described in the
-synthesis guide and again on the RTL of this release. In the first runs the router took at
+Both runs passed at the first attempt each time they were made, the latest on the present
+RTL. In the first runs the router took at
 most 2.95 GB for the pair and 5.72 GB for the top. The hold slack at ``BC`` is thin in both
 (about 20 ps, against the 20 ps margin that hold repair aims for).
 

@@ -109,9 +109,12 @@ access phase is not specified.
 Results
 -------
 
-Every run below was made on the RTL of this release, three threads a run on a shared machine.
-The synthesized netlist is the same as that of ``make synth`` (314,323 cells, 73,123 flops
-and 64 macros). Each routed netlist comes from the layout run of the same RTL (*Layout*,
+Every run below was made on the present RTL, with two to four threads a run on a shared
+machine, except the proofs of the units whose RTL has not changed since their layout runs
+(``cpo_sync``, ``cpo_seq``, ``cpo_axi_mux``, ``cpo_ckpt``, ``cpo_regs``, ``cpo_align``,
+``cpo_log``, ``cpo_gate_dev``, ``cpo_gate_intake``, ``cpo_gate_drain``, ``cpo_gate_fwd`` and
+``cpo_rep``). The synthesized netlist is the same as that of ``make synth`` (315,263 cells,
+73,139 flops and 64 macros). Each routed netlist comes from the layout run of the same RTL (*Layout*,
 section Results), and each proof took the module and parameters of its run from the layout
 settings (``cpo_sync`` with ``WIDTH=16``, every other run at its defaults) and the stages of
 the run's synthesis as hints.
@@ -125,7 +128,7 @@ the run's synthesis as hints.
      - Figures
    * - ``make equiv-synth``
      - Proved
-     - The whole ``cpo_top``, with its 64 macros compared at their pins, in 120 s
+     - The whole ``cpo_top``, with its 64 macros compared at their pins, in 71 s
    * - ``make equiv-pnr-cpo_sync``
      - Proved
      - In 1 s
@@ -158,7 +161,7 @@ the run's synthesis as hints.
      - In 2 s
    * - ``make equiv-pnr-cpo_gate_read``
      - Proved
-     - In 4 s
+     - In 1 s
    * - ``make equiv-pnr-cpo_gate_drain``
      - Proved
      - In 3 s
@@ -170,20 +173,25 @@ the run's synthesis as hints.
      - In 12 s, with its 8 macros compared at their pins
    * - ``make equiv-pnr-cpo_gate``
      - Proved
-     - In 30 s, with its 20 macros compared at their pins
+     - In 16 s, with its 20 macros compared at their pins
    * - ``make equiv-pnr-cpo_pair``
      - Proved
-     - In 62 s, with its 32 macros compared at their pins
+     - In 35 s, with its 32 macros compared at their pins
    * - ``make equiv-pnr-cpo_top``
      - Proved
-     - The whole top's routed netlist, 353,708 cells with its 64 macros compared at their
-       pins, in 124 s
+     - The whole top's routed netlist, 351,739 cells with its 64 macros compared at their
+       pins, in 93 s
    * - ``make gls-top``
      - Passed
-     - ``rollback_recover`` with seeds 1, 2 and 3 (23 s, 29 s and 23 s)
+     - ``rollback_recover`` with seeds 1, 2 and 3 (8 s, 10 s and 9 s)
+   * - ``make gls-top GLS_TEST=...``
+     - Passed
+     - ``refused_read_fault``, ``refused_read_discard``, ``cmp_drained_checker``,
+       ``device_read_exit_stall``, ``reset_lock_gate`` and ``fault_discard_reads``, each with
+       seed 1 (10 s to 66 s)
    * - ``make gls-reset``
      - Passed
-     - 24 cycles, with no control output X and every reset value as specified (3 s)
+     - 24 cycles, with no control output X and every reset value as specified (1 s)
 
 In an earlier release, the equivalence check and the reset check were each also run on a copy
 with a planted fault, to show that they can fail. A copy of the synthesized ``cpo_top`` whose
@@ -268,23 +276,23 @@ These runs were made on the present RTL, with three cores each on a shared machi
      - Figures
    * - ``make synth-bist``
      - Met
-     - 22,975 cells and 6,141 flops, worst slack 398.6 ps, in 4 s
+     - 22,948 cells and 6,144 flops, worst slack 398.5 ps, in 3 s
    * - ``make equiv-bist-synth``
      - Proved
-     - In 6 s
+     - In 7 s
    * - ``make pnr-cpo_bist_top``
      - Passed
-     - 24,366 cells, every net routed, 0 DRC, worst setup slack 721.8 ps (WC), worst hold
-       slack 22.2 ps (BC), 105 s in the router
+     - 24,460 cells, every net routed, 0 DRC, worst setup slack 742.3 ps (WC), worst hold
+       slack 21.0 ps (BC), 102 s in the router
    * - ``make equiv-pnr-cpo_bist_top``
      - Proved
-     - In 9 s, with the stages of the layout run's synthesis as hints
+     - In 10 s, with the stages of the layout run's synthesis as hints
    * - ``make gls-bist``
      - Passed
-     - ``pulses2`` with seed 1, in 2 s
+     - ``pulses2`` with seed 1, in 1 s
    * - ``make gls-bist GLS_BIST_TEST=...``
      - Passed
-     - Every one of the 56 tests of ``dv/bist/tests.txt``, each with seed 1
+     - Every one of the 66 tests of ``dv/bist/tests.txt``, each with seed 1
    * - ``make gls-bist-reset``
      - Passed
      - 24 cycles, with none of the 283 bits X and every value as specified, in under 1 s

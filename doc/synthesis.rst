@@ -126,70 +126,69 @@ Results
 -------
 
 Measured with ``make synth`` (``cpo_top``, medium effort, 256 lines, skew up to 16, 512 image
-words) on the present RTL. The run took 32 s with three threads.
+words) on the present RTL. The run took 21 s with three threads.
 
 ===========  =========  =======  ======  ======  ========  ==============
 Unit         Instances  Cells    Flops   Macros  Area um2  Worst slack ps
 ===========  =========  =======  ======  ======  ========  ==============
-cpo_align    2          12,072   3,326   0       1,767.3   846.1
-cpo_axi_mux  2          6,408    1,776   0       933.1     542.6
-cpo_ckpt     2          10,528   2,676   8       7,014.7   681.2
-cpo_cmp      2          1,529    144     0       215.6     716.1
-cpo_gate     2          168,070  39,462  40      35,125.2  302.2
-cpo_log      2          22,492   5,364   0       3,142.5   392.8
-cpo_regs     1          5,668    1,337   0       785.5     149.1
-cpo_rep      2          85,634   18,668  16      13,042.4  388.2
-cpo_seq      2          1,826    338     0       234.8     625.6
-cpo_sync     1          81       32      0       12.9      2,095.6
-cpo_top      1          15       0       0       3.2       811.5
-Total        19         314,323  73,123  64      62,277.2  149.1
+cpo_align    2          12,101   3,326   0       1,769.9   967.7
+cpo_axi_mux  2          6,417    1,776   0       931.2     670.6
+cpo_ckpt     2          10,565   2,676   8       7,019.5   875.5
+cpo_cmp      2          1,619    156     0       225.9     796.8
+cpo_gate     2          168,606  39,466  40      35,142.3  284.6
+cpo_log      2          22,558   5,364   0       3,145.6   378.5
+cpo_regs     1          5,711    1,337   0       788.0     211.3
+cpo_rep      2          85,772   18,668  16      13,046.6  331.4
+cpo_seq      2          1,821    338     0       233.7     420.9
+cpo_sync     1          81       32      0       12.9      2,094.0
+cpo_top      1          12       0       0       3.3       729.6
+Total        19         315,263  73,139  64      62,318.9  211.3
 ===========  =========  =======  ======  ======  ========  ==============
 
-The netlist meets the clock with a worst slack of 149.1 ps over 81,579 timed endpoints. The
+The netlist meets the clock with a worst slack of 211.3 ps over 81,595 timed endpoints. The
 worst path runs from the APB address port, with its input delay of 444 ps, through the
 register file's value checks into its static error flag. The worst path between registers
-has 302.2 ps, inside the gate from the device-read slot into the forwarding unit's answer.
+has 284.6 ps, inside the gate from the device-read slot into the forwarding unit's queue.
 
-The same RTL at high effort (``make synth SYNTH_EFFORT=high``, 71 s) meets with 148.2 ps on
-310,874 cells. Its worst endpoint is in the gate, from the forwarding queue's head job into
-its pick index.
+The same RTL at high effort (``make synth SYNTH_EFFORT=high``, 166 s on a loaded host) meets
+with 228.2 ps on 311,033 cells.
 
 ==============================  ===============  ===============
 Figure                          Medium effort    High effort
 ==============================  ===============  ===============
-Cells                           314,323          310,874
-Worst slack, ideal clock        149.1 ps         148.2 ps
+Cells                           315,263          311,033
+Worst slack, ideal clock        211.3 ps         228.2 ps
 Failing endpoints               0                0
-Whole-top layout estimate       met, 172 ps      met, 55 ps
-Worst path across a unit port   -21.1 ps         -20.8 ps
+Whole-top layout estimate       met, 79 ps       met, 58 ps
+Worst path across a unit port   -20.9 ps         -19.7 ps
 in the layout estimate
 ==============================  ===============  ===============
 
-For the whole top the layout estimate meets the clock with 172 ps at medium effort and 55 ps
-at high effort, the latest path lying inside the gate in both. The estimate also times each
+For the whole top the layout estimate meets the clock with 79 ps at medium effort and 58 ps
+at high effort, the latest path lying inside the gate in both, from the read unit's line map
+select into the forwarding unit's queue. The estimate also times each
 kept unit apart and gives a path that crosses a unit's port only a share of the cycle on each
 side. Some such paths still keep less than 100 ps in that share, and the summary takes the
 worst of them as the estimate's worst slack:
 
 * Flops of the gate at its outputs toward the sequencer, the register file and the
-  multiplexer: the R slice valid into ``s_axi_rvalid`` (-21.1 ps at medium effort), the empty
-  flag into ``gate_empty`` (-20.8 ps at high effort), and in a longer listing
-  ``gate_write_error``, ``gate_prot_error`` and ``s_axi_bvalid`` (-14 to -19 ps). The gate's
+  multiplexer, such as the empty flag into ``gate_empty`` (-20.9 ps at medium effort,
+  -19.7 ps at high effort). The gate's
   share is the flop's clock-to-output and an output buffer, so no change inside the gate can
   shorten it. A flop at the far side's inputs would close them.
-* The gate's AW outputs into the top's output ports (-8.9 ps). The estimate gives the gate
+* The gate's AW outputs into the top's output ports (-9.0 ps). The estimate gives the gate
   1,466 ps of this path, for its selection between pass-through and drained lines, and the
   top's output buffer the rest, less the output delay. An output slice after that selection
   closes the path but adds a cycle to every split-mode write, and with it the test
   ``selftest_stuck_lane`` saw two self-test misses in consecutive cycles and counted two
   faults, so that change was left out.
-* The multiplexer's AR slice into the gate's ``s_axi_arlen`` (10.9 ps), from a flop at the
-  port, and the log's ``log_room`` into the gate's flop (41.4 ps), which the estimate lets
-  start 2,085 ps into the cycle.
+* The multiplexer's AR slice into the gate's ``s_axi_arlen`` (5.8 ps at high effort), from a
+  flop at the port, the register file's watermark setting into the gate (11.6 ps), the
+  fabric's ``m_axi_bid`` into the gate (15.0 ps), and the log's ``log_room`` into the gate's
+  flop (41.5 ps), which the estimate lets start 2,085 ps into the cycle.
 
-Timed as one netlist, each of these paths has more than 300 ps to spare (the top's
-``m_axi_awsize`` 1,412.8 ps and ``s_axi_rvalid`` 1,055.2 ps, with their output delays), and
-the whole top, laid out in one piece, meets the clock at both corners (*Layout*, section Whole
+Timed as one netlist, each of these paths meets the clock, because no endpoint of the netlist
+has less than 211.3 ps, and the whole top, laid out in one piece, meets the clock at both corners (*Layout*, section Whole
 pair and top). The paths are listed in the README's known issues.
 
 Paths closed for this result
@@ -276,20 +275,20 @@ release:
 ==================  =======  ======  ========  ==============
 Unit                Cells    Flops   Area um2  Worst slack ps
 ==================  =======  ======  ========  ==============
-cpo_bist_fetch      15,932   4,436   2,349.0   398.6
-cpo_bist_occ        921      157     115.3     1,129.8
-cpo_bist_port       1,085    336     165.2     927.0
-cpo_bist_regs       2,486    661     354.8     740.0
-cpo_bist_resp       1,488    335     203.3     1,341.6
-cpo_bist_seq        529      86      68.6      1,132.2
-cpo_bist_stim       502      130     79.4      1,300.6
-cpo_bist_top        32       0       2.3       1,053.2
-Total               22,975   6,141   3,337.9   398.6
+cpo_bist_fetch      15,911   4,436   2,348.3   398.5
+cpo_bist_occ        906      157     114.7     1,153.8
+cpo_bist_port       1,086    336     165.5     1,006.7
+cpo_bist_regs       2,492    662     355.7     750.8
+cpo_bist_resp       1,487    335     203.3     1,355.7
+cpo_bist_seq        532      88      69.2      1,211.1
+cpo_bist_stim       502      130     79.3      1,307.2
+cpo_bist_top        32       0       2.3       1,102.0
+Total               22,948   6,144   3,338.3   398.5
 ==================  =======  ======  ========  ==============
 
-The netlist meets the clock with a worst slack of 398.6 ps over 6,493 timed endpoints, and the
-layout estimate with 265.7 ps. The worst paths run through the fetch unit's shift-and-add
-multiply that sizes the pattern stream (``size_low_reg`` to ``size_high_reg``). At 22,975 cells
+The netlist meets the clock with a worst slack of 398.5 ps over 6,496 timed endpoints, and the
+layout estimate with 407.5 ps. The worst paths run through the fetch unit's shift-and-add
+multiply that sizes the pattern stream (``size_low_reg`` to ``size_high_reg``). At 22,948 cells
 the controller is well under the 40,000 cells up to which a block is laid out whole.
 
 The first run missed the clock by 23.7 ps at two endpoints. The path ran from the offset bits of
