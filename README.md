@@ -150,7 +150,8 @@ service process, so Verilator compiles it as several small functions. A new test
 
 ## Measured results
 
-Every figure below was measured on the RTL of this release. The tests run on seed 1 unless the
+Every figure below was measured on the present RTL, except the layout and equivalence runs of
+the units whose RTL has not changed since those runs (named in `doc/layout.rst`). The tests run on seed 1 unless the
 test list gives a test its own seeds.
 
 | Figure | Target | Measured | Measured by |
@@ -167,13 +168,13 @@ test list gives a test its own seeds.
 | Offline handshake: answer to a request that can't be taken | next cycle | next cycle, every denial reason | `make test` (`offline_deny_modes`) |
 | Offline handshake: drain and flush timeouts | a deny, no fault, the core keeps running | a deny exactly 2^k + 1 cycles after each wait began, no fault | `make test` (`offline_deny_timeout`) |
 | Partner's reads while a core goes offline with a slow device read outstanding | never stalled by the offline core | 197 R beats taken while the device read waited, longest gap 110 cycles, 47 cycles during the isolation | `make test` (`offline_dirty_device`) |
-| Clock, ASAP7 slow corner, full-size synthesized netlist | 450 MHz (2.222 ns) | met, worst slack 149.1 ps, no failing endpoint of 81,579 (314,323 cells, 64 macros) | `make synth` |
-| The same at high effort | 450 MHz | met, worst slack 148.2 ps (310,874 cells) | `make synth SYNTH_EFFORT=high` |
-| Synthesis tool's layout estimate of the whole top | 450 MHz | met with 172 ps (medium effort) and 55 ps (high effort); paths that cross a unit's port keep less than 100 ps in the estimate's share of them, the worst -21.1 ps (see the known issues) | `make synth`, `make synth SYNTH_EFFORT=high` |
-| Layout, ASAP7, 450 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 17 of 17 runs pass at full size: every unit of the pair and the top, the whole gate and its five units, and the pair and the top whole (353,708 cells and 64 macros for the top). Every net routed, 0 DRC, worst setup slack 405.9 ps (`cpo_gate_read`, WC), worst hold slack 19.2 ps (`cpo_pair`, BC) (per run in the table below) | `make pnr` |
-| Synthesized full-size netlist equal to the RTL | proved | proved whole, 64 macros compared at their pins, in 120 s | `make equiv-synth` |
-| Routed netlists equal to the RTL | every routed netlist proved | 17 of 17 proved, the whole pair (62 s) and the whole top (124 s) included, and the logic BIST controller's as well | `make equiv-pnr` |
-| Top-level test on the synthesized netlist | passes | `rollback_recover` passed on seeds 1, 2 and 3 | `make gls-top` |
+| Clock, ASAP7 slow corner, full-size synthesized netlist | 450 MHz (2.222 ns) | met, worst slack 211.3 ps, no failing endpoint of 81,595 (315,263 cells, 64 macros) | `make synth` |
+| The same at high effort | 450 MHz | met, worst slack 228.2 ps (311,033 cells) | `make synth SYNTH_EFFORT=high` |
+| Synthesis tool's layout estimate of the whole top | 450 MHz | met with 79 ps (medium effort) and 58 ps (high effort); paths that cross a unit's port keep less than 100 ps in the estimate's share of them, the worst -20.9 ps (see the known issues) | `make synth`, `make synth SYNTH_EFFORT=high` |
+| Layout, ASAP7, 450 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 17 of 17 runs pass at full size: every unit of the pair and the top, the whole gate and its five units, and the pair and the top whole (351,739 cells and 64 macros for the top). Every net routed, 0 DRC, worst setup slack 493.6 ps (`cpo_gate_read`, WC), worst hold slack 19.4 ps (`cpo_top`, BC) (per run in the table below) | `make pnr` |
+| Synthesized full-size netlist equal to the RTL | proved | proved whole, 64 macros compared at their pins, in 71 s | `make equiv-synth` |
+| Routed netlists equal to the RTL | every routed netlist proved | 17 of 17 proved, the whole pair (35 s) and the whole top (93 s) included, and the logic BIST controller's as well | `make equiv-pnr` |
+| Top-level test on the synthesized netlist | passes | `rollback_recover` passed on seeds 1, 2 and 3, and so did the five tests of the mended refusal, comparator start, device-read and reset cases and `fault_discard_reads` | `make gls-top` |
 | Synthesized netlist leaving reset from X | every control output known | none unknown | `make gls-reset` |
 | Self-checking tests | every test passes | Chirripo-DCLS: 93 of 93 top-level runs in the team simulator and in Verilator, 46 of 46 gate-unit runs in both, 7 of 7 in Icarus and 2 of 2 runs on planted-fault copies | `make test` |
 | Line and branch coverage of the Chirripo-DCLS RTL | 90% each | 99.3% of lines (994 of 1,001), 99.0% of branches (1,004 of 1,014), 21 of 21 test plan cover points, 80 of 80 checker cover points | `make coverage` |
@@ -191,7 +192,7 @@ full size, the whole gate and its five units as well, and the pair and the top w
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `cpo_sync` | 101 | 0 | 14.9 | 119 of 119 | 0 | 1,549.8 | 1,666.3 | 54.2 | 23.7 | 144 | `make pnr-cpo_sync` |
 | `cpo_seq` | 998 | 0 | 120.4 | 1,079 of 1,079 | 0 | 1,104.7 | 1,230.4 | 45.6 | 26.0 | 62 | `make pnr-cpo_seq` |
-| `cpo_cmp` | 1,478 | 0 | 159.7 | 2,183 of 2,183 | 0 | 1,093.0 | 1,442.4 | 37.8 | 25.3 | 49 | `make pnr-cpo_cmp` |
+| `cpo_cmp` | 1,506 | 0 | 163.9 | 2,216 of 2,216 | 0 | 1,205.9 | 1,501.2 | 38.3 | 26.0 | 36 | `make pnr-cpo_cmp` |
 | `cpo_axi_mux` | 4,617 | 0 | 580.5 | 5,341 of 5,341 | 0 | 945.9 | 1,143.9 | 41.1 | 26.5 | 55 | `make pnr-cpo_axi_mux` |
 | `cpo_ckpt` | 5,825 | 4 | 3,617.4 | 6,350 of 6,350 | 0 | 1,009.9 | 1,246.7 | 38.7 | 25.2 | 61 | `make pnr-cpo_ckpt` |
 | `cpo_regs` | 6,596 | 0 | 873.1 | 6,797 of 6,797 | 0 | 675.2 | 1,139.5 | 36.5 | 28.2 | 63 | `make pnr-cpo_regs` |
@@ -199,14 +200,14 @@ full size, the whole gate and its five units as well, and the pair and the top w
 | `cpo_log` | 11,971 | 0 | 1,640.9 | 12,422 of 12,422 | 0 | 1,108.4 | 1,244.2 | 23.1 | 20.0 | 76 | `make pnr-cpo_log` |
 | `cpo_gate_dev` | 435 | 0 | 50.9 | 521 of 521 | 0 | 1,126.8 | 1,236.0 | 49.9 | 34.4 | 57 | `make pnr-cpo_gate_dev` |
 | `cpo_gate_intake` | 2,764 | 0 | 282.5 | 2,999 of 2,999 | 0 | 1,028.3 | 1,187.6 | 50.4 | 32.4 | 74 | `make pnr-cpo_gate_intake` |
-| `cpo_gate_read` | 26,429 | 0 | 2,923.0 | 35,794 of 35,794 | 0 | 405.9 | 903.7 | 33.9 | 29.1 | 96 | `make pnr-cpo_gate_read` |
+| `cpo_gate_read` | 26,243 | 0 | 2,897.3 | 35,609 of 35,609 | 0 | 493.6 | 926.4 | 43.2 | 28.8 | 64 | `make pnr-cpo_gate_read` |
 | `cpo_gate_drain` | 11,834 | 0 | 1,700.1 | 12,486 of 12,486 | 0 | 1,029.2 | 1,191.5 | 39.3 | 22.1 | 84 | `make pnr-cpo_gate_drain` |
 | `cpo_gate_fwd` | 25,637 | 0 | 3,380.7 | 27,590 of 27,590 | 0 | 578.2 | 963.0 | 40.6 | 32.2 | 141 | `make pnr-cpo_gate_fwd` |
 | `cpo_rep` | 48,658 | 8 | 7,132.6 | 51,919 of 51,919 | 0 | 888.4 | 1,120.8 | 31.8 | 20.8 | 119 | `make pnr-cpo_rep` |
-| `cpo_gate` | 93,066 | 20 | 18,412.9 | 95,491 of 95,491 | 0 | 745.6 | 1,060.3 | 28.7 | 20.4 | 307 | `make pnr-cpo_gate` |
-| `cpo_pair` | 174,176 | 32 | 32,794.9 | 179,224 of 179,224 | 0 | 682.4 | 1,191.4 | 34.2 | 19.2 | 317 | `make pnr-cpo_pair` |
-| `cpo_top` | 353,708 | 64 | 66,351.7 | 363,427 of 363,427 | 0 | 681.9 | 1,089.5 | 33.4 | 20.1 | 703 | `make pnr-cpo_top` |
-| `cpo_bist_top` | 24,366 | 0 | 3,490.6 | 24,914 of 24,914 | 0 | 721.8 | 1,292.8 | 37.0 | 22.2 | 105 | `make pnr-cpo_bist_top` |
+| `cpo_gate` | 91,905 | 20 | 18,410.3 | 94,329 of 94,329 | 0 | 724.5 | 1,048.3 | 25.2 | 20.1 | 126 | `make pnr-cpo_gate` |
+| `cpo_pair` | 168,903 | 32 | 32,404.5 | 174,509 of 174,509 | 0 | 721.4 | 1,208.4 | 44.5 | 19.7 | 181 | `make pnr-cpo_pair` |
+| `cpo_top` | 351,739 | 64 | 66,128.0 | 362,576 of 362,576 | 0 | 638.1 | 1,070.3 | 36.3 | 19.4 | 531 | `make pnr-cpo_top` |
+| `cpo_bist_top` | 24,460 | 0 | 3,491.1 | 25,008 of 25,008 | 0 | 742.3 | 1,322.4 | 42.7 | 21.0 | 102 | `make pnr-cpo_bist_top` |
 
 ### Logic BIST controller
 
@@ -215,11 +216,11 @@ full size, the whole gate and its five units as well, and the pair and the top w
 | Shift stalls at divider 1, deterministic mode, first beat 256 cycles after its address, then a beat a cycle | none after the first step | 0 stalls, with 0 and 6 initialization steps | `make test` (`bist.no_stall`) |
 | Pattern phase time | at most PATTERNS x ((INIT + LENGTH + P) x DIVIDER + 2 x SETTLE + 4) cycles | exactly PATTERNS x ((INIT + LENGTH + P) x DIVIDER + 2 x SETTLE + PULSES) in every test without stalls, for example 8,206 of a budget of 8,212 at length 4,096 and 975 of 984 at divider 16 | `make test` (`bist.pattern_time` and every pattern test) |
 | Exit reset of the core under test | 32 cycles with its clock running | 32 cycles in every test that entered test mode | `make test` (every BIST test) |
-| Clock, ASAP7 slow corner, synthesized netlist | 450 MHz (2.222 ns) | met, worst slack 398.6 ps, no failing endpoint of 6,493, layout estimate 265.7 ps | `make synth-bist` |
-| Size | near or under 40,000 cells, to be laid out whole | 22,975 cells, 6,141 flops | `make synth-bist` |
-| Layout, laid out whole, ASAP7, 450 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | 24,366 cells, every net routed, 0 DRC, worst setup slack 721.8 ps (WC), worst hold slack 22.2 ps (BC) | `make pnr-cpo_bist_top` |
-| Synthesized and routed netlists equal to the RTL | proved | both proved, in 6 s and 9 s | `make equiv-bist-synth`, `make equiv-pnr-cpo_bist_top` |
-| A test on the synthesized netlist that goes offline, runs a deterministic test with two pulses and returns the core | passes | `pulses2` passed, and so did every other of the 56 tests | `make gls-bist` |
+| Clock, ASAP7 slow corner, synthesized netlist | 450 MHz (2.222 ns) | met, worst slack 398.5 ps, no failing endpoint of 6,496, layout estimate 407.5 ps | `make synth-bist` |
+| Size | near or under 40,000 cells, to be laid out whole | 22,948 cells, 6,144 flops | `make synth-bist` |
+| Layout, laid out whole, ASAP7, 450 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | 24,460 cells, every net routed, 0 DRC, worst setup slack 742.3 ps (WC), worst hold slack 21.0 ps (BC) | `make pnr-cpo_bist_top` |
+| Synthesized and routed netlists equal to the RTL | proved | both proved, in 7 s and 10 s | `make equiv-bist-synth`, `make equiv-pnr-cpo_bist_top` |
+| A test on the synthesized netlist that goes offline, runs a deterministic test with two pulses and returns the core | passes | `pulses2` passed, and so did every other of the 66 tests | `make gls-bist` |
 | Synthesized netlist leaving reset from X | every control output known | all 12 control outputs (283 bits) known and at their specified values | `make gls-bist-reset` |
 | Self-checking tests | every test passes | 56 of 56 in the team simulator and in Verilator, 12 of 12 in Icarus | `make test` (`test-bist-*`) |
 | Cluster tests of both blocks | every test passes | 5 of 5 in the team simulator and in Verilator, 1 of 1 in Icarus | `make test` (`test-cluster-*`) |
@@ -235,12 +236,12 @@ data or hangs a pair whose cores keep the core contract, or a test of the logic 
 controller.
 
 - The synthesis tool's layout estimate gives each kept unit a share of every path that crosses
-  its ports. Such paths keep less than 100 ps in that share, the worst at -21.1 ps: flops of
-  the gate at its outputs toward the sequencer, the register file and the multiplexer
-  (`s_axi_rvalid`, `gate_empty`, and in a longer listing `gate_write_error`,
-  `gate_prot_error` and `s_axi_bvalid`, -14 to -21 ps), the gate's AW outputs into the top's
-  ports (-8.9 ps), the multiplexer's AR slice into the gate (10.9 ps) and the log's
-  `log_room` into the gate (41.4 ps). The estimate of the whole top meets the clock, as do the
+  its ports. Such paths keep less than 100 ps in that share, the worst at -20.9 ps: flops of
+  the gate at its outputs toward the sequencer, the register file and the multiplexer (the
+  empty flag into `gate_empty`, -20.9 ps at medium effort and -19.7 ps at high effort), the
+  gate's AW outputs into the top's ports (-9.0 ps), the multiplexer's AR slice into the gate
+  (5.8 ps at high effort), the register file's watermark setting and the fabric's BID into the
+  gate (11.6 ps and 15.0 ps) and the log's `log_room` into the gate (41.5 ps). The estimate of the whole top meets the clock, as do the
   netlist and the layout of the whole top, but these paths have not been moved in the RTL. A
   flop at the far side's inputs would close the first group. An output slice after the gate's
   pass and drain selection closes the AW path but adds a cycle to split-mode writes, and with
@@ -264,11 +265,6 @@ controller.
 - The gate's proofs assume that a discard lasts at least 16 cycles. The sequencer is shown to
   keep it for N + 5 cycles after a rollback but only 5 after a fault and its clear, and the
   path from a drained core to an idle gate port is not proved.
-- Review row 12 (the device-read hold of skew + 4 cycles) is shown only by a bound assertion.
-  At the ports the hold reads skew + 10 cycles on the design and skew + 9 with the fix taken
-  out, and the specification gives no latency from the core port to the fabric, so
-  `device_hold_skews` checks skew + 4 and `make review-faults-bare` fails on that row
-  (`doc/design_review.rst`).
 - The reserve check (`dv/sva/cpo_gate_reserve_sva.sv`) ignores checkpoint requests for four
   cycles after a commit or discard, because the gate's request takes that long to fall, so a
   request raised in that window is counted up to four stores late.
@@ -281,11 +277,19 @@ controller.
 - The mismatch of a retire beat is flagged at skew + 2 cycles. A trial that flagged it at
   skew + 3, which the target allows, broke the device-read replay of `device_compare_replay`,
   so the replay relies on the cycle that the design has today.
-- The specification does not give the cycle in which the primary's drain request rises,
-  relative to `fault_o`, when a rollback turns into a fault at the retry limit, so
-  `fault_discard_reads` checks only that it rises first. The reference model discards the open
-  epoch at the fault clear, not at the fault, so that test checks the reads in fault mode
-  itself.
+- The reference model discards the open epoch at the fault clear, not at the fault, so
+  `fault_discard_reads` checks the reads in fault mode itself.
+- The reference model does not predict the answers to refused reads, so the tests that issue
+  them (`refused_read_fault`, `refused_read_discard`) check those answers themselves. In
+  `refused_read_discard` only one or two of the 17 rounds get the read taken in discard state
+  during a rollback, and in several rounds of both tests the core model's flush drops the read
+  before it is issued. Those rounds are logged, not checked. The gate's own tests
+  `fault_reads_256` and `fault_reads_8` take such reads in discard state directly.
+- Every bound checker whose properties look back a cycle (`$past`, `$rose`, `$fell`,
+  `$stable`) is off for the first edge after a reset (two edges in the offline checker), so
+  nothing it checks is checked in that cycle. The reset-value checks stay on.
+- The bound check of the ENTER settle (`a_enter_settle`) checks only the first two gated cycles
+  of each ENTER that no abort cuts short, not all SETTLE cycles.
 - `selftest_stuck_lane` forces a flop inside the comparator, so it can't run on a netlist.
 - `c_commit_cancel`, the checker cover point of a mismatch flagged between a matching compare
   and its commit, has a one-cycle window that moves with the program's state. The Verilator
