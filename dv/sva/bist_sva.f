@@ -1,3 +1,4 @@
+dv/sva/cpo_sva_reset_guard.sv
 dv/sva/cpo_bist_seq_sva.sv
 dv/sva/cpo_bist_occ_sva.sv
 dv/sva/cpo_bist_port_sva.sv

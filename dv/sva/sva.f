@@ -1,3 +1,4 @@
+dv/sva/cpo_sva_reset_guard.sv
 dv/sva/cpo_align_sva.sv
 dv/sva/cpo_axi_mux_sva.sv
 dv/sva/cpo_axi_slice_sva.sv

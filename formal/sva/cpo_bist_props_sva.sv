@@ -31,21 +31,15 @@ module cpo_bist_props_sva (
 );
 
     // Hold the checks off until every look-back lies after the reset
-    // A synchronous reset leaves $past, $rose, $fell and $stable comparing reset values with the
-    // values from before it, so every check waits LOOK_BACK edges after the reset.
-    localparam int LOOK_BACK = 1;
-    logic [1:0] since_reset;
     logic reset_recent;
 
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            since_reset <= '0;
-        end else if (since_reset < LOOK_BACK) begin
-            since_reset <= since_reset + 1'b1;
-        end
-    end
-
-    assign reset_recent = !rst_n || (since_reset < LOOK_BACK);
+    cpo_sva_reset_guard #(
+        .LOOK_BACK(1)
+    ) u_reset_guard (
+        .clk(clk),
+        .rst_n(rst_n),
+        .reset_recent(reset_recent)
+    );
 
     localparam int CORES = `CPO_BIST_CORES;
     localparam int CHAINS = `CPO_BIST_CHAINS;

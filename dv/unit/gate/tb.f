@@ -2,6 +2,7 @@
 +incdir+dv/unit/gate
 -y rtl
 +libext+.v
+dv/sva/cpo_sva_reset_guard.sv
 dv/sva/cpo_gate_sva.sv
 dv/sva/cpo_gate_intake_sva.sv
 dv/sva/cpo_gate_read_sva.sv
