@@ -30,7 +30,7 @@ module cpo_align_sva (
     input logic [3:0] outstanding_c
 );
 
-    // Hold the checks off until every look-back lies after the reset
+    // Hold look-back checks off just after reset
     logic reset_recent;
 
     cpo_sva_reset_guard #(
@@ -83,21 +83,21 @@ module cpo_align_sva (
 
     // Check operation control
     a_start_when_idle :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent)) align_start |-> !busy);
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) align_start |-> !busy);
 
     a_start_op_code :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         align_start |-> align_op != 2'd3);
 
     a_done_pulse :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         align_done |=> !align_done);
 
     a_fail_with_done :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent)) align_fail |-> align_done);
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) align_fail |-> align_done);
 
     a_done_goes_idle :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent)) align_done |-> !busy);
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) align_done |-> !busy);
 
     // Check own requests are held until taken
     for (genvar core = 0; core < 2; core++) begin : g_core
@@ -119,45 +119,45 @@ module cpo_align_sva (
             request_stalled |=> core_st_valid[core] && (request_word == request_word_q));
 
         a_buffer_never_full :
-        assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        assert property (@(posedge clk) disable iff (!$sampled(rst_n))
             buffer_push[core] |-> buffer_ready[core]);
 
         a_response_expected :
-        assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        assert property (@(posedge clk) disable iff (!$sampled(rst_n))
             busy && core_st_rvalid[core] |-> outstanding_any[core]);
     end
 
     a_outstanding_bound :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         (outstanding_p <= 4'd8) && (outstanding_c <= 4'd8));
 
     a_done_all_answered :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         align_done |-> outstanding_any == 2'b00);
 
     // Check the pass-through
     a_idle_pass :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         !busy |-> (core_st_valid == ck_st_valid) && (ck_st_ready == core_st_ready) &&
         (ck_st_rvalid == core_st_rvalid));
 
     a_busy_blocks_checkpoint :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         busy |-> (ck_st_ready == 2'b00) && (ck_st_rvalid == 2'b00));
 
     a_image_in_verify :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         img_we |-> state == STATE_VERIFY);
 
     c_recopy :
-    cover property (@(posedge clk) disable iff ($sampled(reset_recent))
+    cover property (@(posedge clk) disable iff (!$sampled(rst_n))
         (state == STATE_VERIFY) ##1 (state == STATE_COPY));
     c_take_while_busy :
-    cover property (@(posedge clk) disable iff ($sampled(reset_recent)) boot_take && busy);
+    cover property (@(posedge clk) disable iff (!$sampled(rst_n)) boot_take && busy);
     c_fail :
-    cover property (@(posedge clk) disable iff ($sampled(reset_recent)) align_fail);
+    cover property (@(posedge clk) disable iff (!$sampled(rst_n)) align_fail);
     c_both_buffers_used :
-    cover property (@(posedge clk) disable iff ($sampled(reset_recent)) &buffer_push);
+    cover property (@(posedge clk) disable iff (!$sampled(rst_n)) &buffer_push);
 
 endmodule
 

@@ -85,7 +85,7 @@ module cpo_axi_mux_sva (
     default clocking cb @(posedge clk);
     endclocking
 
-    // Hold the checks off until every look-back lies after the reset
+    // Hold look-back checks off just after reset
     logic reset_recent;
 
     cpo_sva_reset_guard #(
@@ -97,7 +97,7 @@ module cpo_axi_mux_sva (
     );
 
     // verilog_format: off
-    default disable iff ($sampled(reset_recent));
+    default disable iff (!$sampled(rst_n));
     // verilog_format: on
 
     localparam int SOURCE_BIT = `CPO_FID_W - 1;
@@ -240,18 +240,18 @@ module cpo_axi_mux_sva (
 
     // Check the master side obeys AXI
     a_m_aw_held :
-    assert property (m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+    assert property (disable iff ($sampled(reset_recent)) m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
         {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst,
              m_axi_awlock, m_axi_awcache, m_axi_awprot}
     ));
 
     a_m_w_held :
-    assert property (m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+    assert property (disable iff ($sampled(reset_recent)) m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
         {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
     ));
 
     a_m_ar_held :
-    assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+    assert property (disable iff ($sampled(reset_recent)) m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
         {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst,
              m_axi_arlock, m_axi_arcache, m_axi_arprot}
     ));
@@ -259,28 +259,28 @@ module cpo_axi_mux_sva (
     // Check the source side obeys AXI
     for (genvar source = 0; source < 2; source++) begin : g_source
         a_s_aw_held :
-        assert property ( s_axi_awvalid[source] && !s_axi_awready[source] |=> s_axi_awvalid[source] && $stable(
+        assert property (disable iff ($sampled(reset_recent))  s_axi_awvalid[source] && !s_axi_awready[source] |=> s_axi_awvalid[source] && $stable(
             {s_axi_awid[source*`CPO_ID_W+:`CPO_ID_W], s_axi_awaddr[source*`CPO_ADDR_W+:`CPO_ADDR_W]}
         ));
 
         a_s_w_held :
-        assert property ( s_axi_wvalid[source] && !s_axi_wready[source] |=> s_axi_wvalid[source] && $stable(
+        assert property (disable iff ($sampled(reset_recent))  s_axi_wvalid[source] && !s_axi_wready[source] |=> s_axi_wvalid[source] && $stable(
             {s_axi_wdata[source*`CPO_DATA_W+:`CPO_DATA_W],
                  s_axi_wstrb[source*`CPO_STRB_W+:`CPO_STRB_W], s_axi_wlast[source]}
         ));
 
         a_s_ar_held :
-        assert property ( s_axi_arvalid[source] && !s_axi_arready[source] |=> s_axi_arvalid[source] && $stable(
+        assert property (disable iff ($sampled(reset_recent))  s_axi_arvalid[source] && !s_axi_arready[source] |=> s_axi_arvalid[source] && $stable(
             {s_axi_arid[source*`CPO_ID_W+:`CPO_ID_W], s_axi_araddr[source*`CPO_ADDR_W+:`CPO_ADDR_W]}
         ));
 
         a_s_b_held :
-        assert property ( s_axi_bvalid[source] && !s_axi_bready[source] |=> s_axi_bvalid[source] && $stable(
+        assert property (disable iff ($sampled(reset_recent))  s_axi_bvalid[source] && !s_axi_bready[source] |=> s_axi_bvalid[source] && $stable(
             {s_axi_bid[source*`CPO_ID_W+:`CPO_ID_W], s_axi_bresp[source*`CPO_RESP_W+:`CPO_RESP_W]}
         ));
 
         a_s_r_held :
-        assert property ( s_axi_rvalid[source] && !s_axi_rready[source] |=> s_axi_rvalid[source] && $stable(
+        assert property (disable iff ($sampled(reset_recent))  s_axi_rvalid[source] && !s_axi_rready[source] |=> s_axi_rvalid[source] && $stable(
             {s_axi_rid[source*`CPO_ID_W+:`CPO_ID_W],
                  s_axi_rdata[source*`CPO_DATA_W+:`CPO_DATA_W],
                  s_axi_rresp[source*`CPO_RESP_W+:`CPO_RESP_W], s_axi_rlast[source]}

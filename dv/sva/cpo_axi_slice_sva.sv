@@ -16,7 +16,7 @@ module cpo_axi_slice_sva #(
     default clocking cb @(posedge clk);
     endclocking
 
-    // Hold the checks off until every look-back lies after the reset
+    // Hold look-back checks off just after reset
     logic reset_recent;
 
     cpo_sva_reset_guard #(
@@ -28,7 +28,7 @@ module cpo_axi_slice_sva #(
     );
 
     // verilog_format: off
-    default disable iff ($sampled(reset_recent));
+    default disable iff (!$sampled(rst_n));
     // verilog_format: on
 
     logic [WIDTH-1:0] model_queue[$];
@@ -49,7 +49,7 @@ module cpo_axi_slice_sva #(
 
     // Check the output obeys AXI
     a_m_valid_held :
-    assert property (m_valid && !m_ready |=> m_valid && $stable(m_data));
+    assert property (disable iff ($sampled(reset_recent)) m_valid && !m_ready |=> m_valid && $stable(m_data));
 
     // Check order, data and the two-entry limit
     // Compare with case equality, because a beat can carry unknown bits that the sender leaves
@@ -58,7 +58,7 @@ module cpo_axi_slice_sva #(
     assert property (m_valid |-> model_queue.size() != 0 && m_data === model_queue[0]);
 
     a_occupancy :
-    assert property (model_queue.size() == 32'(m_valid) + 32'(!s_ready));
+    assert property (disable iff ($sampled(reset_recent)) model_queue.size() == 32'(m_valid) + 32'(!s_ready));
 
     // Check the port is closed in reset
     a_reset_closed :

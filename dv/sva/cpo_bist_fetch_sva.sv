@@ -45,7 +45,7 @@ module cpo_bist_fetch_sva (
     default clocking cb @(posedge clk);
     endclocking
 
-    // Hold the checks off until every look-back lies after the reset
+    // Hold look-back checks off just after reset
     logic reset_recent;
 
     cpo_sva_reset_guard #(
@@ -57,7 +57,7 @@ module cpo_bist_fetch_sva (
     );
 
     // verilog_format: off
-    default disable iff ($sampled(reset_recent));
+    default disable iff (!$sampled(rst_n));
     // verilog_format: on
 
     logic [`CPO_BIST_DATA_W-1:0] model_queue[$];
@@ -173,7 +173,7 @@ module cpo_bist_fetch_sva (
 
     // Check the AR payload is held until taken
     a_ar_stable :
-    assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+    assert property (disable iff ($sampled(reset_recent)) m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
         m_axi_araddr
     ) && $stable(
         m_axi_arlen
@@ -240,7 +240,7 @@ module cpo_bist_fetch_sva (
     assert property (stream_ready && !fetch_start && !fetch_stop |=> head_valid);
 
     a_slice_stable :
-    assert property (head_valid && !take && !fetch_start && !fetch_stop |=> $stable(slice));
+    assert property (disable iff ($sampled(reset_recent)) head_valid && !take && !fetch_start && !fetch_stop |=> $stable(slice));
 
     // Check the idle flag and the error report
     a_idle :

@@ -49,7 +49,7 @@ module cpo_bist_occ_sva (
     default clocking cb @(posedge clk);
     endclocking
 
-    // Hold the checks off until every look-back lies after the reset
+    // Hold look-back checks off just after reset
     logic reset_recent;
 
     cpo_sva_reset_guard #(
@@ -61,7 +61,7 @@ module cpo_bist_occ_sva (
     );
 
     // verilog_format: off
-    default disable iff ($sampled(reset_recent));
+    default disable iff (!$sampled(rst_n));
     // verilog_format: on
 
     // Port of the core under test, as the port unit registers it
@@ -159,10 +159,10 @@ module cpo_bist_occ_sva (
 
     // Check the strobe and the initialization step against the port
     a_strobe_is_shift :
-    assert property (strobe == (test_mode_q && scan_en_q && clk_en_q));
+    assert property (disable iff ($sampled(reset_recent)) strobe == (test_mode_q && scan_en_q && clk_en_q));
 
     a_init_step_gated :
-    assert property (init_step |-> test_mode_q && scan_en_q && !clk_en_q && det && !strobe);
+    assert property (disable iff ($sampled(reset_recent)) init_step |-> test_mode_q && scan_en_q && !clk_en_q && det && !strobe);
 
     a_take_with_step :
     assert property (take |-> final_cycle && inject_en && (phase == PH_STEP) &&
@@ -172,42 +172,42 @@ module cpo_bist_occ_sva (
     assert property (final_cycle && det && (segment == `CPO_BIST_SEG_LOAD) |-> take);
 
     a_wait_gated :
-    assert property (step_wait |-> test_mode_q && scan_en_q && !clk_en_q);
+    assert property (disable iff ($sampled(reset_recent)) step_wait |-> test_mode_q && scan_en_q && !clk_en_q);
 
     a_controls_off_step :
     assert property (gen_seed || gen_clear || misr_clear |-> !final_cycle);
 
     // Check the clock is gated only in test mode and the core reset runs with the clock
     a_clock_gated_in_test :
-    assert property (!clk_en_q |-> test_mode_q);
+    assert property (disable iff ($sampled(reset_recent)) !clk_en_q |-> test_mode_q);
 
     a_reset_clock_running :
-    assert property (reset_q |-> clk_en_q && !test_mode_q && !scan_en_q);
+    assert property (disable iff ($sampled(reset_recent)) reset_q |-> clk_en_q && !test_mode_q && !scan_en_q);
 
     // Check the entry settle
     a_enter_from_start :
-    assert property ($rose(test_mode_q) |-> $past(run_start) && scan_en_q && !clk_en_q);
+    assert property (disable iff ($sampled(reset_recent)) $rose(test_mode_q) |-> $past(run_start) && scan_en_q && !clk_en_q);
 
     a_enter_settle :
-    assert property (test_mode_q && (enter_pos <= settle) |-> scan_en_q && !clk_en_q);
+    assert property (disable iff ($sampled(reset_recent)) test_mode_q && (enter_pos <= settle) |-> scan_en_q && !clk_en_q);
 
     // Check the capture table
     a_capture_after_strobe :
-    assert property (capture_pos == 1 |-> $past(strobe));
+    assert property (disable iff ($sampled(reset_recent)) capture_pos == 1 |-> $past(strobe));
 
     a_capture_counted :
-    assert property (test_mode_q && !scan_en_q |-> capture_pos != 0);
+    assert property (disable iff ($sampled(reset_recent)) test_mode_q && !scan_en_q |-> capture_pos != 0);
 
     a_capture_settle_low :
-    assert property ((capture_pos != 0) && (capture_pos <= settle) |-> !scan_en_q && !clk_en_q);
+    assert property (disable iff ($sampled(reset_recent)) (capture_pos != 0) && (capture_pos <= settle) |-> !scan_en_q && !clk_en_q);
 
     a_capture_pulses :
-    assert property (
+    assert property (disable iff ($sampled(reset_recent)) 
         (capture_pos > settle) && (capture_pos <= settle + pulses)
         |-> !scan_en_q && clk_en_q);
 
     a_capture_settle_high :
-    assert property ((capture_pos > settle + pulses) |-> scan_en_q && !clk_en_q);
+    assert property (disable iff ($sampled(reset_recent)) (capture_pos > settle + pulses) |-> scan_en_q && !clk_en_q);
 
     a_capture_then_step :
     assert property (
@@ -225,18 +225,18 @@ module cpo_bist_occ_sva (
 
     // Check the steps of each segment
     a_load_steps :
-    assert property ($past(
+    assert property (disable iff ($sampled(reset_recent)) $past(
         (phase == PH_STEP) && (segment == `CPO_BIST_SEG_LOAD)
     ) && (phase == PH_CAPTURE) |-> (segment_strobes == length + `CPO_BIST_PIPE) &&
         (segment_inits == init_steps));
 
     a_chain_steps :
-    assert property ($past(
+    assert property (disable iff ($sampled(reset_recent)) $past(
         (phase == PH_STEP) && (segment == `CPO_BIST_SEG_CHAIN)
     ) && (phase == PH_TAIL) |-> segment_strobes == 2 * length + `CPO_BIST_PIPE);
 
     a_unload_steps :
-    assert property ($past(
+    assert property (disable iff ($sampled(reset_recent)) $past(
         (phase == PH_STEP) && (segment == `CPO_BIST_SEG_UNLOAD)
     ) && (phase == PH_COMPARE) |-> (segment_strobes == length + `CPO_BIST_PIPE) &&
         (patterns_done == act_patterns));
@@ -261,10 +261,10 @@ module cpo_bist_occ_sva (
 
     // Check the exit
     a_exit_on_request :
-    assert property (run_exit && (phase != PH_IDLE) && (phase != PH_EXIT) |=> reset_q);
+    assert property (disable iff ($sampled(reset_recent)) run_exit && (phase != PH_IDLE) && (phase != PH_EXIT) |=> reset_q);
 
     a_exit_reset_length :
-    assert property (exit_done |-> (reset_run == `CPO_BIST_RESET_CYCLES) && !reset_q &&
+    assert property (disable iff ($sampled(reset_recent)) exit_done |-> (reset_run == `CPO_BIST_RESET_CYCLES) && !reset_q &&
         !test_mode_q && clk_en_q);
 
     a_reset_bounded :

@@ -24,7 +24,7 @@ module cpo_bist_port_sva (
     default clocking cb @(posedge clk);
     endclocking
 
-    // Hold the checks off until every look-back lies after the reset
+    // Hold look-back checks off just after reset
     logic reset_recent;
 
     cpo_sva_reset_guard #(
@@ -36,7 +36,7 @@ module cpo_bist_port_sva (
     );
 
     // verilog_format: off
-    default disable iff ($sampled(reset_recent));
+    default disable iff (!$sampled(rst_n));
     // verilog_format: on
 
     logic [CHAINS-1:0] selected_out;
@@ -74,13 +74,13 @@ module cpo_bist_port_sva (
 
     // Check the scan-out entry register moves only at a strobe
     a_scan_out_moves_at_strobe :
-    assert property ((scan_out != scan_out_q) |-> strobe_q || test_start_q);
+    assert property (disable iff ($sampled(reset_recent)) (scan_out != scan_out_q) |-> strobe_q || test_start_q);
 
     a_scan_out_takes_selected :
-    assert property (strobe_q && !test_start_q |-> scan_out == selected_out_q);
+    assert property (disable iff ($sampled(reset_recent)) strobe_q && !test_start_q |-> scan_out == selected_out_q);
 
     a_scan_out_start_clear :
-    assert property (test_start_q |-> scan_out == '0);
+    assert property (disable iff ($sampled(reset_recent)) test_start_q |-> scan_out == '0);
 
     for (genvar core = 0; core < `CPO_BIST_CORES; core++) begin : g_core
         logic functional;
@@ -96,7 +96,7 @@ module cpo_bist_port_sva (
 
         // Check a core not under test is never disturbed
         a_others_functional :
-        assert property ((int'(act_core_q) != core) |-> functional);
+        assert property (disable iff ($sampled(reset_recent)) (int'(act_core_q) != core) |-> functional);
 
         a_clk_gated_only_in_test :
         assert property (!core_clk_en[core] |-> core_test_mode[core]);
@@ -112,7 +112,7 @@ module cpo_bist_port_sva (
 
         // Check the scan-in register moves only at a strobe
         a_scan_in_moves_at_strobe :
-        assert property ($past(
+        assert property (disable iff ($sampled(reset_recent)) $past(
             rst_n
         ) && (scan_in != scan_in_q[core*CHAINS+:CHAINS]) |-> strobe_q || !core_test_mode[core]);
 
@@ -120,7 +120,7 @@ module cpo_bist_port_sva (
         cover property (strobe && (int'(act_core) == core));
 
         a_scan_in_takes_stim :
-        assert property (shift_q[core] |-> scan_in == stim_q);
+        assert property (disable iff ($sampled(reset_recent)) shift_q[core] |-> scan_in == stim_q);
     end
 
 endmodule

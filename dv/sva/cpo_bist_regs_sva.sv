@@ -38,7 +38,7 @@ module cpo_bist_regs_sva (
     default clocking cb @(posedge clk);
     endclocking
 
-    // Hold the checks off until every look-back lies after the reset
+    // Hold look-back checks off just after reset
     logic reset_recent;
 
     cpo_sva_reset_guard #(
@@ -50,7 +50,7 @@ module cpo_bist_regs_sva (
     );
 
     // verilog_format: off
-    default disable iff ($sampled(reset_recent));
+    default disable iff (!$sampled(rst_n));
     // verilog_format: on
 
     logic access;
@@ -105,25 +105,25 @@ module cpo_bist_regs_sva (
 
     // verilog_format: off
     a_rails_rise_at_end :
-    assert property (fault_o == `CPO_BIST_FAULT_OK |=>
+    assert property (disable iff ($sampled(reset_recent)) fault_o == `CPO_BIST_FAULT_OK |=>
         fault_o == `CPO_BIST_FAULT_OK || $past(test_done));
     // verilog_format: on
 
     a_irq_rises_at_end :
-    assert property (!irq_o |=> !irq_o || $past(test_done));
+    assert property (disable iff ($sampled(reset_recent)) !irq_o |=> !irq_o || $past(test_done));
 
     // Check starts and aborts
     // verilog_format: off
     a_refused_start_keeps :
-    assert property (start_write && s_apb_pslverr && !test_done |=>
+    assert property (disable iff ($sampled(reset_recent)) start_write && s_apb_pslverr && !test_done |=>
         !cmd_start && $stable(active) && $stable(busy_reg));
     // verilog_format: on
 
     a_active_moves_at_start :
-    assert property (!$stable(active) |-> cmd_start);
+    assert property (disable iff ($sampled(reset_recent)) !$stable(active) |-> cmd_start);
 
     a_start_after_idle :
-    assert property (cmd_start |-> busy_reg && !$past(busy_reg));
+    assert property (disable iff ($sampled(reset_recent)) cmd_start |-> busy_reg && !$past(busy_reg));
 
     a_start_pulse :
     assert property (cmd_start |=> !cmd_start);
@@ -132,7 +132,7 @@ module cpo_bist_regs_sva (
     assert property (cmd_start |-> (act_mode != `CPO_BIST_MODE_PRPG) || (act_seed != '0));
 
     a_abort_while_busy :
-    assert property (cmd_abort |-> $past(busy_reg && !test_done));
+    assert property (disable iff ($sampled(reset_recent)) cmd_abort |-> $past(busy_reg && !test_done));
 
     a_busy_falls_at_end :
     assert property (busy_reg && !test_done |=> busy_reg);

@@ -26,7 +26,7 @@ module cpo_bist_resp_sva (
     default clocking cb @(posedge clk);
     endclocking
 
-    // Hold the checks off until every look-back lies after the reset
+    // Hold look-back checks off just after reset
     logic reset_recent;
 
     cpo_sva_reset_guard #(
@@ -38,7 +38,7 @@ module cpo_bist_resp_sva (
     );
 
     // verilog_format: off
-    default disable iff ($sampled(reset_recent));
+    default disable iff (!$sampled(rst_n));
     // verilog_format: on
 
     // Find the lowest failing chain
@@ -61,25 +61,25 @@ module cpo_bist_resp_sva (
 
     // Check the MISR moves only at an enabled strobe or a clear
     a_misr_holds :
-    assert property (!(strobe && misr_en) && !misr_clear && !test_start |=> $stable(signature));
+    assert property (disable iff ($sampled(reset_recent)) !(strobe && misr_en) && !misr_clear && !test_start |=> $stable(signature));
 
     a_misr_clear :
     assert property (misr_clear || test_start |=> signature == '0);
 
     // verilog_format: off
     a_misr_step :
-    assert property (strobe && misr_en && !misr_clear && !test_start |=>
+    assert property (disable iff ($sampled(reset_recent)) strobe && misr_en && !misr_clear && !test_start |=>
         signature == $past(misr_step));
     // verilog_format: on
 
     // Check the history moves only at a strobe or a start
     a_history_holds :
-    assert property (!strobe && !test_start |=> $stable(history_reg) && $stable(history_old_reg));
+    assert property (disable iff ($sampled(reset_recent)) !strobe && !test_start |=> $stable(history_reg) && $stable(history_old_reg));
 
     // Compare with === because the first load shifts out the core's unknown state
     // verilog_format: off
     a_history_shifts :
-    assert property (strobe && !test_start |=>
+    assert property (disable iff ($sampled(reset_recent)) strobe && !test_start |=>
         (history_reg === $past(scan_out)) && (history_old_reg === $past(history_reg)));
     // verilog_format: on
 
@@ -88,7 +88,7 @@ module cpo_bist_resp_sva (
     assert property (test_start |=> fail_reg == '0 && !chain_fail && fail_count == '0);
 
     a_fail_grows :
-    assert property (!test_start |=> (fail_reg & $past(fail_reg)) == $past(fail_reg));
+    assert property (disable iff ($sampled(reset_recent)) !test_start |=> (fail_reg & $past(fail_reg)) == $past(fail_reg));
 
     a_count_range :
     assert property (int'(fail_count) <= CHAINS);
@@ -101,7 +101,7 @@ module cpo_bist_resp_sva (
 
     // verilog_format: off
     a_results_settle :
-    assert property (!test_start ##1 (!test_start && $stable(fail_reg)) |=>
+    assert property (disable iff ($sampled(reset_recent)) !test_start ##1 (!test_start && $stable(fail_reg)) |=>
         int'(fail_count) == $countones($past(fail_reg)) &&
         int'(fail_first) == lowest($past(fail_reg)));
     // verilog_format: on

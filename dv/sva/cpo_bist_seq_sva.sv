@@ -30,7 +30,7 @@ module cpo_bist_seq_sva (
     default clocking cb @(posedge clk);
     endclocking
 
-    // Hold the checks off until every look-back lies after the reset
+    // Hold look-back checks off just after reset
     logic reset_recent;
 
     cpo_sva_reset_guard #(
@@ -42,7 +42,7 @@ module cpo_bist_seq_sva (
     );
 
     // verilog_format: off
-    default disable iff ($sampled(reset_recent));
+    default disable iff (!$sampled(rst_n));
     // verilog_format: on
 
     logic in_test;
@@ -105,25 +105,25 @@ module cpo_bist_seq_sva (
             |=> offline_req[core]);
 
         a_request_falls_after_answer :
-        assert property ($past(
+        assert property (disable iff ($sampled(reset_recent)) $past(
             rst_n
         ) && req_q[core] && !offline_req[core] |-> ack_q[core] || deny_q[core]);
 
         a_request_rises_answers_low :
-        assert property ($past(
+        assert property (disable iff ($sampled(reset_recent)) $past(
             rst_n
         ) && !req_q[core] && offline_req[core] |-> !ack_q[core] && !deny_q[core]);
 
         a_request_rises_on_start :
-        assert property (!req_q[core] && offline_req[core] |-> start_q);
+        assert property (disable iff ($sampled(reset_recent)) !req_q[core] && offline_req[core] |-> start_q);
     end
 
     // Check a test that entered test mode releases the core only after the exit reset
     a_release_after_exit :
-    assert property (entered && (|offline_req) ##1 !(|offline_req) |-> $past(exit_done));
+    assert property (disable iff ($sampled(reset_recent)) entered && (|offline_req) ##1 !(|offline_req) |-> $past(exit_done));
 
     a_enter_on_ack :
-    assert property (run_start |-> |(offline_req & $past(offline_ack)));
+    assert property (disable iff ($sampled(reset_recent)) run_start |-> |(offline_req & $past(offline_ack)));
 
     // Check the result
     a_done_has_result :
@@ -137,7 +137,7 @@ module cpo_bist_seq_sva (
     assert property (test_done |=> !test_done);
 
     a_result_kept :
-    assert property ($past(fixed) && fixed |-> $stable(test_result));
+    assert property (disable iff ($sampled(reset_recent)) $past(fixed) && fixed |-> $stable(test_result));
 
     a_done_idle :
     assert property (test_done |-> seq_idle || seq_pending);
@@ -164,7 +164,7 @@ module cpo_bist_seq_sva (
     assert property (cmd_abort && entered && !fixed |=> fixed);
 
     a_exit_asked :
-    assert property ($rose(fixed) && entered && !$past(run_done) && (|offline_req) |-> run_exit);
+    assert property (disable iff ($sampled(reset_recent)) $rose(fixed) && entered && !$past(run_done) && (|offline_req) |-> run_exit);
 
     // Check the fetch commands
     a_fetch_not_both :
@@ -174,10 +174,10 @@ module cpo_bist_seq_sva (
     assert property (fetch_stop |-> fetch_running);
 
     a_fetch_start_entered :
-    assert property (fetch_start |-> $past(run_start));
+    assert property (disable iff ($sampled(reset_recent)) fetch_start |-> $past(run_start));
 
     a_end_without_bursts :
-    assert property (test_done && entered |-> $past(fetch_idle));
+    assert property (disable iff ($sampled(reset_recent)) test_done && entered |-> $past(fetch_idle));
 
     // Cover every result and the pending release
     for (genvar result = 1; result <= 8; result++) begin : g_result

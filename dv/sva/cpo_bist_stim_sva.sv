@@ -29,7 +29,7 @@ module cpo_bist_stim_sva (
     default clocking cb @(posedge clk);
     endclocking
 
-    // Hold the checks off until every look-back lies after the reset
+    // Hold look-back checks off just after reset
     logic reset_recent;
 
     cpo_sva_reset_guard #(
@@ -41,7 +41,7 @@ module cpo_bist_stim_sva (
     );
 
     // verilog_format: off
-    default disable iff ($sampled(reset_recent));
+    default disable iff (!$sampled(rst_n));
     // verilog_format: on
 
     // Step the generator as the polynomial gives it
@@ -73,13 +73,13 @@ module cpo_bist_stim_sva (
 
     // Check ST moves only at a strobe or a start
     a_stim_moves_at_strobe :
-    assert property (!strobe && !test_start |=> $stable(stim));
+    assert property (disable iff ($sampled(reset_recent)) !strobe && !test_start |=> $stable(stim));
 
     a_stim_start_clear :
     assert property (test_start |=> stim == '0);
 
     a_stim_takes_phase :
-    assert property (strobe && !test_start && (src_sel == SRC_GEN) |=> stim == $past(phase_out));
+    assert property (disable iff ($sampled(reset_recent)) strobe && !test_start && (src_sel == SRC_GEN) |=> stim == $past(phase_out));
 
     a_stim_chain_sequence :
     assert property (strobe && !test_start && (src_sel == SRC_CHAIN) |=>
@@ -90,17 +90,17 @@ module cpo_bist_stim_sva (
 
     // Check the generator moves only at its steps and loads
     a_gen_holds :
-    assert property (!gen_move && !gen_seed && !gen_clear |=> $stable(gen_reg));
+    assert property (disable iff ($sampled(reset_recent)) !gen_move && !gen_seed && !gen_clear |=> $stable(gen_reg));
 
     a_gen_seed :
-    assert property (gen_seed |=> gen_reg == $past(act_seed));
+    assert property (disable iff ($sampled(reset_recent)) gen_seed |=> gen_reg == $past(act_seed));
 
     a_gen_clear :
     assert property (gen_clear && !gen_seed |=> gen_reg == '0);
 
     // verilog_format: off
     a_gen_step :
-    assert property (gen_move && !gen_seed && !gen_clear |=>
+    assert property (disable iff ($sampled(reset_recent)) gen_move && !gen_seed && !gen_clear |=>
         gen_reg == step($past(gen_reg), $past(inject_en), $past(slice)));
     // verilog_format: on
 

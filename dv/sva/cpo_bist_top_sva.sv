@@ -46,7 +46,7 @@ module cpo_bist_top_sva (
     default clocking cb @(posedge clk);
     endclocking
 
-    // Hold the checks off until every look-back lies after the reset
+    // Hold look-back checks off just after reset
     logic reset_recent;
 
     cpo_sva_reset_guard #(
@@ -58,7 +58,7 @@ module cpo_bist_top_sva (
     );
 
     // verilog_format: off
-    default disable iff ($sampled(reset_recent));
+    default disable iff (!$sampled(rst_n));
     // verilog_format: on
 
     logic seen_reset_reg = 1'b0;
@@ -140,7 +140,7 @@ module cpo_bist_top_sva (
         m_axi_arprot == `CPO_BIST_ARPROT);
 
     a_ar_stable :
-    assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
+    assert property (disable iff ($sampled(reset_recent)) m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
         $stable(m_axi_araddr) && $stable(m_axi_arlen));
 
     // Check the beats in flight against the stream buffer
@@ -211,14 +211,14 @@ module cpo_bist_top_sva (
 
         // Check the offline handshake
         a_req_falls_answered :
-        assert property ($fell(offline_req[core]) |-> answered_reg);
+        assert property (disable iff ($sampled(reset_recent)) $fell(offline_req[core]) |-> answered_reg);
 
         a_req_rises_idle :
-        assert property ($rose(offline_req[core]) |->
+        assert property (disable iff ($sampled(reset_recent)) $rose(offline_req[core]) |->
             $past(!offline_ack[core] && !offline_deny[core]));
 
         a_deny_released :
-        assert property (offline_req[core] && $rose(offline_deny[core]) |->
+        assert property (disable iff ($sampled(reset_recent)) offline_req[core] && $rose(offline_deny[core]) |->
             ##[1:2] !offline_req[core]);
 
         a_deny_no_test :
@@ -226,13 +226,13 @@ module cpo_bist_top_sva (
 
         // Check the entry into test mode
         a_enter_together :
-        assert property ($rose(core_test_mode[core]) |-> core_scan_en[core] && !core_clk_en[core]);
+        assert property (disable iff ($sampled(reset_recent)) $rose(core_test_mode[core]) |-> core_scan_en[core] && !core_clk_en[core]);
 
         // Check the settle of an ENTER that no abort cuts short
         // An abort written up to two cycles before test mode rises starts EXIT within the settle,
         // and the exit resets the core with its clock running.
         a_enter_settle :
-        assert property ($rose(core_test_mode[core]) && !aborted_reg |->
+        assert property (disable iff ($sampled(reset_recent)) $rose(core_test_mode[core]) && !aborted_reg |->
             !core_clk_en[core] [* 2]);
 
         // Check that a capture gives at most two pulses
@@ -245,31 +245,31 @@ module cpo_bist_top_sva (
             core_clk_en[core] && !core_test_mode[core] && !core_scan_en[core]);
 
         a_reset_on_exit :
-        assert property ($rose(core_reset[core]) |-> $fell(core_test_mode[core]));
+        assert property (disable iff ($sampled(reset_recent)) $rose(core_reset[core]) |-> $fell(core_test_mode[core]));
 
         a_exit_resets :
-        assert property ($fell(core_test_mode[core]) |-> $rose(core_reset[core]));
+        assert property (disable iff ($sampled(reset_recent)) $fell(core_test_mode[core]) |-> $rose(core_reset[core]));
 
         a_reset_length :
-        assert property ($rose(core_reset[core]) |->
+        assert property (disable iff ($sampled(reset_recent)) $rose(core_reset[core]) |->
             core_reset[core] [* `CPO_BIST_RESET_CYCLES] ##1 !core_reset[core]);
 
         a_req_falls_after_reset :
-        assert property ($fell(core_reset[core]) |-> offline_req[core] ##1 !offline_req[core]);
+        assert property (disable iff ($sampled(reset_recent)) $fell(core_reset[core]) |-> offline_req[core] ##1 !offline_req[core]);
 
         a_req_held_until_reset :
-        assert property ($fell(offline_req[core]) && entered_reg |->
+        assert property (disable iff ($sampled(reset_recent)) $fell(offline_req[core]) && entered_reg |->
             reset_seen_reg && $past(!core_reset[core]));
 
         // Cover the handshake and the capture at each core
         c_offline_ack :
-        cover property (offline_req[core] && $rose(offline_ack[core]));
+        cover property (disable iff ($sampled(reset_recent)) offline_req[core] && $rose(offline_ack[core]));
 
         c_offline_deny :
-        cover property (offline_req[core] && $rose(offline_deny[core]));
+        cover property (disable iff ($sampled(reset_recent)) offline_req[core] && $rose(offline_deny[core]));
 
         c_test_mode :
-        cover property ($rose(core_test_mode[core]));
+        cover property (disable iff ($sampled(reset_recent)) $rose(core_test_mode[core]));
 
         c_one_pulse :
         cover property (!capture_pulse ##1 capture_pulse ##1 !capture_pulse);
@@ -278,7 +278,7 @@ module cpo_bist_top_sva (
         cover property (!capture_pulse ##1 capture_pulse [* 2] ##1 !capture_pulse);
 
         c_core_reset :
-        cover property ($fell(core_reset[core]));
+        cover property (disable iff ($sampled(reset_recent)) $fell(core_reset[core]));
     end
 
     // Cover the read channel

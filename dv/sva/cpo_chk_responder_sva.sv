@@ -42,7 +42,7 @@ module cpo_chk_responder_sva #(
     input logic [ID_W-1:0] select_id
 );
 
-    // Hold the checks off until every look-back lies after the reset
+    // Hold look-back checks off just after reset
     logic reset_recent;
 
     cpo_sva_reset_guard #(
@@ -147,15 +147,15 @@ module cpo_chk_responder_sva #(
 
     // Answer only what is open
     a_b_answers_open_write :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         resp_b_fire |-> b_answer_ok);
 
     a_r_answers_open_read :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         resp_r_fire |-> r_answer_ok);
 
     a_r_last_on_length :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent)) resp_r_fire |-> r_last_ok);
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) resp_r_fire |-> r_last_ok);
 
     // Hold responses until taken
     a_b_stable :
@@ -171,36 +171,36 @@ module cpo_chk_responder_sva #(
     ));
 
     a_quiet_without_cut :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         !cut || !track |=> !resp_bvalid && !resp_rvalid);
 
     // Check the core's request limits
     a_write_limit :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         track && aw_accept |-> aw_room);
 
     a_read_limit :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         track && ar_accept |-> ar_room);
 
     a_w_ahead_limit :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent)) w_ahead < WRITES);
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) w_ahead < WRITES);
 
     // Check the pick, its group flags and the R offer against the state they stand for
     a_pick_lowest :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         b_pick == (ready_any & (~ready_any + 1'b1)));
 
     generate
         for (genvar group = 0; group < PICK_GROUPS; group++) begin : g_group
             a_group_flag :
-            assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+            assert property (@(posedge clk) disable iff (!$sampled(rst_n))
                 ready_group[group] == |ready_any[group*PICK_GROUP+:PICK_GROUP]);
         end
     endgenerate
 
     a_select_open :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         select_valid |-> read_open[select_id]);
 
     // Leave the cut with nothing open
@@ -212,7 +212,7 @@ module cpo_chk_responder_sva #(
     ));
 
     a_cleared_when_idle :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent)) !track |=> !outstanding);
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !track |=> !outstanding);
 
 endmodule
 

@@ -45,7 +45,7 @@ module cpo_ckpt_sva (
     default clocking cb @(posedge clk);
     endclocking
 
-    // Hold the checks off until every look-back lies after the reset
+    // Hold look-back checks off just after reset
     logic reset_recent;
 
     cpo_sva_reset_guard #(
@@ -57,7 +57,7 @@ module cpo_ckpt_sva (
     );
 
     // verilog_format: off
-    default disable iff ($sampled(reset_recent));
+    default disable iff (!$sampled(rst_n));
     // verilog_format: on
 
     logic compare_open;
@@ -145,7 +145,7 @@ module cpo_ckpt_sva (
     assert property (ckpt_abort || restore_stopped |-> !ram_read);
 
     a_stop_holds_word :
-    assert property (
+    assert property (disable iff ($sampled(reset_recent)) 
         restore_stopped && ((ck_st_valid & ck_st_write) != 2'b00) |->
         $past((ck_st_valid & ck_st_write) != 2'b00) && $stable(ck_st_addr));
 
@@ -154,7 +154,7 @@ module cpo_ckpt_sva (
         ckpt_abort && (state_reg == STATE_RESTORE) |-> ##[1:RESTORE_WAIT] (state_reg == STATE_IDLE));
 
     a_stop_not_restarted :
-    assert property (restore_stopped && !restore_busy |=> !restore_busy || $past(ckpt_restore));
+    assert property (disable iff ($sampled(reset_recent)) restore_stopped && !restore_busy |=> !restore_busy || $past(ckpt_restore));
 
     a_busy_flag :
     assert property (restore_busy == (state_reg == STATE_RESTORE));
@@ -176,7 +176,7 @@ module cpo_ckpt_sva (
     assert property (ckpt_abort |-> !rb_start);
 
     a_flip_on_commit :
-    assert property ((active_reg != active_seen) && !$past(img_we) |-> $past(epoch_commit));
+    assert property (disable iff ($sampled(reset_recent)) (active_reg != active_seen) && !$past(img_we) |-> $past(epoch_commit));
 
     a_commit_flips :
     assert property (epoch_commit && !img_we |=> active_reg != active_seen);
@@ -194,7 +194,7 @@ module cpo_ckpt_sva (
 
     // Check the retry limit against an independent count
     a_retry_limit :
-    assert property ($past(
+    assert property (disable iff ($sampled(reset_recent)) $past(
         rb_start
     ) |-> retry_exceeded == (retries > {1'b0, $past(
         cfg_retry_limit
@@ -206,21 +206,21 @@ module cpo_ckpt_sva (
 
     // Check the state-port handshake
     a_state_hold :
-    assert property ((ck_st_valid[0] && !ck_st_ready[0]) |=> ck_st_valid[0] && $stable(
+    assert property (disable iff ($sampled(reset_recent)) (ck_st_valid[0] && !ck_st_ready[0]) |=> ck_st_valid[0] && $stable(
         ck_st_addr[0+:`CPO_ST_ADDR_W]
     ) && $stable(
         ck_st_write[0]
     ));
 
     a_state_hold_checker :
-    assert property ((ck_st_valid[1] && !ck_st_ready[1]) |=> ck_st_valid[1] && $stable(
+    assert property (disable iff ($sampled(reset_recent)) (ck_st_valid[1] && !ck_st_ready[1]) |=> ck_st_valid[1] && $stable(
         ck_st_addr[`CPO_ST_ADDR_W+:`CPO_ST_ADDR_W]
     ) && $stable(
         ck_st_write[1]
     ));
 
     a_state_wdata_hold :
-    assert property (((ck_st_valid & ~ck_st_ready & ck_st_write) != 2'b00) |=> $stable(
+    assert property (disable iff ($sampled(reset_recent)) ((ck_st_valid & ~ck_st_ready & ck_st_write) != 2'b00) |=> $stable(
         ck_st_wdata
     ));
 

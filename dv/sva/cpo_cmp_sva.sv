@@ -39,7 +39,7 @@ module cpo_cmp_sva (
     input logic [3:0] inject_reg
 );
 
-    // Hold the checks off until every look-back lies after the reset
+    // Hold look-back checks off just after reset
     logic reset_recent;
 
     cpo_sva_reset_guard #(
@@ -79,13 +79,13 @@ module cpo_cmp_sva (
 
     // Check the flag latency of two cycles after arrival
     a_flag_latency :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         (cmp_enable && any_difference && !flagged && !cmp_mismatch) ##1 cmp_enable
         |-> ##[0:1] cmp_mismatch);
 
     // Check one pulse per enable period
     a_single_flag :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         !(flagged && cmp_mismatch));
 
     a_flag_enabled :
@@ -93,23 +93,23 @@ module cpo_cmp_sva (
         cmp_mismatch |-> $past(cmp_enable));
 
     a_flag_has_lane :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         cmp_mismatch |-> (cmp_lanes[`CPO_LANE_SELFTEST-1:0] != '0));
 
     // Check injections use an idle lane, one at a time
     a_inject_idle :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         (inject_onehot & ~lane_idle) == '0);
 
     a_inject_onehot :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent)) $onehot0(inject_onehot));
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $onehot0(inject_onehot));
 
     a_inject_enabled :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         inject_onehot != '0 |-> cmp_enable);
 
     a_inject_taken :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         cmp_enable && (lane_idle != '0) |-> inject_onehot != '0);
 
     a_event_follows :
@@ -117,12 +117,12 @@ module cpo_cmp_sva (
         cmp_selftest_event == $past(inject_reg != '0));
 
     a_fail_lane :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         cmp_selftest_fail |-> cmp_lanes[`CPO_LANE_SELFTEST]);
 
     // Check outputs are known
     a_outputs_known :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent)) !$isunknown(
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !$isunknown(
         {cmp_mismatch, cmp_lanes, cmp_selftest_fail, cmp_selftest_event}
     ));
 
@@ -130,13 +130,13 @@ module cpo_cmp_sva (
     assert property (@(posedge clk) !rst_n |=> !cmp_mismatch && !cmp_selftest_fail);
 
     c_mismatch :
-    cover property (@(posedge clk) disable iff ($sampled(reset_recent)) cmp_mismatch);
+    cover property (@(posedge clk) disable iff (!$sampled(rst_n)) cmp_mismatch);
 
     c_selftest_fail :
-    cover property (@(posedge clk) disable iff ($sampled(reset_recent)) cmp_selftest_fail);
+    cover property (@(posedge clk) disable iff (!$sampled(rst_n)) cmp_selftest_fail);
 
     c_ready_in_test_cycle :
-    cover property (@(posedge clk) disable iff ($sampled(reset_recent))
+    cover property (@(posedge clk) disable iff (!$sampled(rst_n))
         (inject_onehot != '0) && (pri_bready != chk_bready));
 
 endmodule

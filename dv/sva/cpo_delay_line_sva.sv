@@ -18,7 +18,7 @@ module cpo_delay_line_sva #(
     input logic [`CPO_SKEW_W-1:0] skew_taken
 );
 
-    // Hold the checks off until every look-back lies after the reset
+    // Hold look-back checks off just after reset
     logic reset_recent;
 
     cpo_sva_reset_guard #(
@@ -55,7 +55,7 @@ module cpo_delay_line_sva #(
 
     // Check the settings
     a_skew_range :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         record |-> (skew >= 1 && skew <= DEPTH));
 
     a_skew_stable :
@@ -63,12 +63,12 @@ module cpo_delay_line_sva #(
         record && $past(record) |-> $stable(skew));
 
     a_skew_taken :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         record |-> skew_taken == skew);
 
     // Check the pointers
     a_pointer_range :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         wr_ptr < DEPTH && rd_ptr < DEPTH && fill <= DEPTH);
 
     a_pointer_distance :
@@ -78,7 +78,7 @@ module cpo_delay_line_sva #(
     ) |-> rd_ptr == (32'(wr_ptr) + DEPTH + 2 - 32'(skew)) % DEPTH);
 
     a_clear :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         !record |=> wr_ptr == 0 && fill == 0);
 
     a_fill_counts :
@@ -87,15 +87,15 @@ module cpo_delay_line_sva #(
 
     // Check the delay itself
     a_filled_after_skew :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         skew >= 1 && skew <= DEPTH |-> filled == history_valid[skew-1]);
 
     a_delayed_data :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         filled |-> out_data === history[skew-1]);
 
     a_quiet_until_filled :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         !filled |-> out_data == '0);
 
 endmodule

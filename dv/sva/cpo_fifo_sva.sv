@@ -18,7 +18,7 @@ module cpo_fifo_sva #(
     default clocking cb @(posedge clk);
     endclocking
 
-    // Hold the checks off until every look-back lies after the reset
+    // Hold look-back checks off just after reset
     logic reset_recent;
 
     cpo_sva_reset_guard #(
@@ -30,7 +30,7 @@ module cpo_fifo_sva #(
     );
 
     // verilog_format: off
-    default disable iff ($sampled(reset_recent));
+    default disable iff (!$sampled(rst_n));
     // verilog_format: on
 
     logic [WIDTH-1:0] model_queue[$];
@@ -57,7 +57,7 @@ module cpo_fifo_sva #(
     assert property (32'(level) == model_queue.size());
 
     a_ready_not_full :
-    assert property (in_ready == (32'(level) != DEPTH));
+    assert property (disable iff ($sampled(reset_recent)) in_ready == (32'(level) != DEPTH));
 
     a_valid_not_empty :
     assert property (out_valid == (level != 0));
@@ -70,7 +70,7 @@ module cpo_fifo_sva #(
 
     // Check the output is held until taken
     a_out_stable :
-    assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
+    assert property (disable iff ($sampled(reset_recent)) out_valid && !out_ready |=> out_valid && $stable(out_data));
 
     // Check the input is closed in reset
     a_reset_closed :

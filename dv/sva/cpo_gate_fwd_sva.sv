@@ -34,7 +34,7 @@ module cpo_gate_fwd_sva #(
     default clocking cb @(posedge clk);
     endclocking
 
-    // Hold the checks off until every look-back lies after the reset
+    // Hold look-back checks off just after reset
     logic reset_recent;
 
     cpo_sva_reset_guard #(
@@ -46,7 +46,7 @@ module cpo_gate_fwd_sva #(
     );
 
     // verilog_format: off
-    default disable iff ($sampled(reset_recent));
+    default disable iff (!$sampled(rst_n));
     // verilog_format: on
 
     // Check one job at most owns a fabric beat
@@ -93,7 +93,7 @@ module cpo_gate_fwd_sva #(
     c_owner_waits :
     cover property (m_axi_rvalid && own_any && !own_ready);
     c_bank_conflict :
-    cover property (drain_rd_en && !read_go && !$stable(pick_index_low));
+    cover property (disable iff ($sampled(reset_recent)) drain_rd_en && !read_go && !$stable(pick_index_low));
 
 endmodule
 

@@ -95,7 +95,7 @@ module cpo_gate_sva #(
     default clocking cb @(posedge clk);
     endclocking
 
-    // Hold the checks off until every look-back lies after the reset
+    // Hold look-back checks off just after reset
     logic reset_recent;
 
     cpo_sva_reset_guard #(
@@ -107,7 +107,7 @@ module cpo_gate_sva #(
     );
 
     // verilog_format: off
-    default disable iff ($sampled(reset_recent));
+    default disable iff (!$sampled(rst_n));
     // verilog_format: on
 
     // Distances around the ring, from the oldest line
@@ -123,29 +123,29 @@ module cpo_gate_sva #(
 
     // Check the outputs hold until taken
     a_m_aw_held :
-    assert property (m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+    assert property (disable iff ($sampled(reset_recent)) m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
         {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awlock,
          m_axi_awcache, m_axi_awprot}
     ));
 
     a_m_w_held :
-    assert property (m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+    assert property (disable iff ($sampled(reset_recent)) m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
         {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
     ));
 
     a_m_ar_held :
-    assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+    assert property (disable iff ($sampled(reset_recent)) m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
         {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arlock,
          m_axi_arcache, m_axi_arprot}
     ));
 
     a_s_b_held :
-    assert property (s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
+    assert property (disable iff ($sampled(reset_recent)) s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
         {s_axi_bid, s_axi_bresp}
     ));
 
     a_s_r_held :
-    assert property (s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
+    assert property (disable iff ($sampled(reset_recent)) s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
         {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}
     ));
 
@@ -286,7 +286,7 @@ module cpo_gate_sva #(
 
     // Check mode changes wait for an idle gate
     a_pass_after_empty :
-    assert property ($rose(
+    assert property (disable iff ($sampled(reset_recent)) $rose(
         pass_reg
     ) |-> $past(
         ack_ptr == tail_reg && line_valid_reg == '0 && !lock_active
@@ -303,7 +303,7 @@ module cpo_gate_sva #(
     assert property (gate_discard |-> !(pass_reg && m_axi_awvalid));
 
     a_open_epoch_closed_at_exit :
-    assert property ($fell(lock_active) |-> !gate_open_busy);
+    assert property (disable iff ($sampled(reset_recent)) $fell(lock_active) |-> !gate_open_busy);
 
     a_no_commit_in_discard :
     assert property (!(epoch_commit && gate_discard));
@@ -338,7 +338,7 @@ module cpo_gate_sva #(
     ));
 
     a_empty_means_no_line :
-    assert property (gate_empty |-> $past(ack_ptr == tail_reg && line_valid_reg == '0));
+    assert property (disable iff ($sampled(reset_recent)) gate_empty |-> $past(ack_ptr == tail_reg && line_valid_reg == '0));
 
     c_full :
     cover property (full);

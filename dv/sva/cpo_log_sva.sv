@@ -57,7 +57,7 @@ module cpo_log_sva #(
     default clocking cb @(posedge clk);
     endclocking
 
-    // Hold the checks off until every look-back lies after the reset
+    // Hold look-back checks off just after reset
     logic reset_recent;
 
     cpo_sva_reset_guard #(
@@ -69,7 +69,7 @@ module cpo_log_sva #(
     );
 
     // verilog_format: off
-    default disable iff ($sampled(reset_recent));
+    default disable iff (!$sampled(rst_n));
     // verilog_format: on
 
     int open_reads[IDS];
@@ -162,16 +162,16 @@ module cpo_log_sva #(
         job_state_reg == JOB_LOOK);
 
     a_request_when_full :
-    assert property (log_ckpt_req |-> $past(full));
+    assert property (disable iff ($sampled(reset_recent)) log_ckpt_req |-> $past(full));
 
     // Check the read data handshake toward the gate
     a_r_hold :
-    assert property (s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
+    assert property (disable iff ($sampled(reset_recent)) s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
         {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}
     ));
 
     a_ar_hold :
-    assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(m_axi_arid));
+    assert property (disable iff ($sampled(reset_recent)) m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(m_axi_arid));
 
     // Check a log answer never overtakes an older read of its ID
     a_answer_order :
@@ -199,7 +199,7 @@ module cpo_log_sva #(
     assert property (log_replaying |-> lock_active);
 
     a_request_in_lock :
-    assert property (log_ckpt_req |-> $past(lock_active));
+    assert property (disable iff ($sampled(reset_recent)) log_ckpt_req |-> $past(lock_active));
 
     a_reset_closed :
     assert property (disable iff (1'b0) !rst_n |=> !s_axi_arready && !s_axi_rvalid);

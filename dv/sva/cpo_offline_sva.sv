@@ -33,7 +33,7 @@ module cpo_offline_sva (
     default clocking cb @(posedge clk);
     endclocking
 
-    // Hold the checks off until every look-back lies after the reset
+    // Hold look-back checks off just after reset
     logic reset_recent;
 
     cpo_sva_reset_guard #(
@@ -45,7 +45,7 @@ module cpo_offline_sva (
     );
 
     // verilog_format: off
-    default disable iff ($sampled(reset_recent));
+    default disable iff (!$sampled(rst_n));
     // verilog_format: on
 
     logic was_reset_reg;
@@ -116,12 +116,12 @@ module cpo_offline_sva (
 
         // Check the requester's side of the four phases
         a_req_falls_after_answer :
-        assert property (
+        assert property (disable iff ($sampled(reset_recent)) 
             $fell(offline_req[core]) |->
                 $past(offline_ack[core] || offline_deny[core]));
 
         a_req_rises_when_idle :
-        assert property (
+        assert property (disable iff ($sampled(reset_recent)) 
             $rose(offline_req[core]) |->
                 $past(!offline_ack[core] && !offline_deny[core]));
 
@@ -134,7 +134,7 @@ module cpo_offline_sva (
             (offline_deny[core] || (core_drain_req[core] && !core_flush_req[core])));
 
         a_deny_rise_on_request :
-        assert property ($rose(offline_deny[core]) |-> $past(offline_req[core]) &&
+        assert property (disable iff ($sampled(reset_recent)) $rose(offline_deny[core]) |-> $past(offline_req[core]) &&
             ($past(seen_reg[core] || seen[core]) || $past(waiting[core])));
 
         a_deny_holds :
@@ -144,7 +144,7 @@ module cpo_offline_sva (
         assert property (offline_deny[core] && !offline_req[core] |=> !offline_deny[core]);
 
         a_ack_rises_after_flush :
-        assert property ($rose(offline_ack[core]) |->
+        assert property (disable iff ($sampled(reset_recent)) $rose(offline_ack[core]) |->
             $past(waiting[core] && core_flush_req[core] && core_flush_ack[core]));
 
         a_ack_follows_flush_ack :
@@ -183,14 +183,14 @@ module cpo_offline_sva (
         assert property (release_done_reg[core] |-> !offline_ack[core]);
 
         a_release_drain :
-        assert property (release_done_reg[core] && (fault_o == `CPO_FAULT_OK) |->
+        assert property (disable iff ($sampled(reset_recent)) release_done_reg[core] && (fault_o == `CPO_FAULT_OK) |->
             !$past(core_drain_req[core]));
 
         a_timeout_flush :
-        assert property (timeout_reg[core] |-> !$past(core_flush_req[core]));
+        assert property (disable iff ($sampled(reset_recent)) timeout_reg[core] |-> !$past(core_flush_req[core]));
 
         a_timeout_drain :
-        assert property (timeout_reg[core] && (fault_o == `CPO_FAULT_OK) |->
+        assert property (disable iff ($sampled(reset_recent)) timeout_reg[core] && (fault_o == `CPO_FAULT_OK) |->
             !$past(core_drain_req[core]));
 
         // Check the isolation at the core port and toward the fabric
@@ -220,9 +220,9 @@ module cpo_offline_sva (
         c_deny_partner_offline :
         cover property (seen_reg[core] && offline_deny[core] && in_window[PARTNER]);
         c_deny_drain_timeout :
-        cover property (timeout_reg[core] && !$past(core_flush_req[core], 2));
+        cover property (disable iff ($sampled(reset_recent)) timeout_reg[core] && !$past(core_flush_req[core], 2));
         c_deny_flush_timeout :
-        cover property (timeout_reg[core] && $past(core_flush_req[core], 2));
+        cover property (disable iff ($sampled(reset_recent)) timeout_reg[core] && $past(core_flush_req[core], 2));
         c_release :
         cover property (release_reg[core] && !core_drain_req[core]);
         c_release_in_fault :

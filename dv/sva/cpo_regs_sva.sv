@@ -37,7 +37,7 @@ module cpo_regs_sva (
     default clocking cb @(posedge clk);
     endclocking
 
-    // Hold the checks off until every look-back lies after the reset
+    // Hold look-back checks off just after reset
     logic reset_recent;
 
     cpo_sva_reset_guard #(
@@ -49,7 +49,7 @@ module cpo_regs_sva (
     );
 
     // verilog_format: off
-    default disable iff ($sampled(reset_recent));
+    default disable iff (!$sampled(rst_n));
     // verilog_format: on
 
     logic access;
@@ -109,7 +109,7 @@ module cpo_regs_sva (
 
         // Count every denial, two in one cycle included
         a_offline_deny_count :
-        assert property (1'b1 |=> offline_deny_count[pair*32+:32] ==
+        assert property (disable iff ($sampled(reset_recent)) 1'b1 |=> offline_deny_count[pair*32+:32] ==
             $past(offline_deny_count[pair*32+:32]) + 32'($past(ev_offline_deny[2*pair])) +
             32'($past(ev_offline_deny[2*pair+1])));
 
@@ -154,7 +154,7 @@ module cpo_regs_sva (
 
         // Check active settings move only at a load and stay in range
         a_active_stable :
-        assert property (!cfg_load[pair] |=> $stable(
+        assert property (disable iff ($sampled(reset_recent)) !cfg_load[pair] |=> $stable(
             {
                 cfg_skew[pair*`CPO_SKEW_W+:`CPO_SKEW_W],
                 cfg_interval[pair*`CPO_INTERVAL_W+:`CPO_INTERVAL_W],

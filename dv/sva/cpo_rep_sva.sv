@@ -45,7 +45,7 @@ module cpo_rep_sva #(
     input logic [2*(`CPO_ID_W+`CPO_DATA_W+`CPO_RESP_W+1)-1:0] core_r
 );
 
-    // Hold the checks off until every look-back lies after the reset
+    // Hold look-back checks off just after reset
     logic reset_recent;
 
     cpo_sva_reset_guard #(
@@ -105,29 +105,29 @@ module cpo_rep_sva #(
 
     // Keep a sunk checker off the fabric
     a_checker_off_mux :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         checker_sunk |-> !m_axi_awvalid[1] && !m_axi_wvalid[1] && !m_axi_arvalid[1]);
 
     a_checker_slices_empty :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         checker_sunk |-> !checker_slices_busy);
 
     a_no_fabric_response_to_checker :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         checker_sunk |-> !m_axi_bvalid[1] && !m_axi_rvalid[1]);
 
     // Use line B only once it holds skew cycles
     a_line_b_filled :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         lock_active && !chk_direct |-> line_b_filled);
 
     a_skew_range :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         rep_record |-> cfg_skew >= 1 && cfg_skew <= MAX_SKEW);
 
     // Pass the primary's requests straight through
     a_primary_requests :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         core_drain_req[0] == drain_req_p && core_flush_req[0] == flush_req_p);
 
     // Freeze and release interrupt levels
@@ -137,40 +137,40 @@ module cpo_rep_sva #(
         |-> $stable(core_irq[0+:IRQ_W]));
 
     a_primary_live :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         !irq_freeze |-> core_irq[0+:IRQ_W] == irq_sync[0+:IRQ_W]);
 
     a_checker_follows_frozen_primary :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         irq_freeze && (!lock_active || chk_direct) && (offline_isolate == 2'b00)
         |-> core_irq[IRQ_W+:IRQ_W] == core_irq[0+:IRQ_W]);
 
     // Cut an isolated core off the arbiter and present nothing to it
     for (genvar core = 0; core < 2; core++) begin : g_isolated
         a_isolated_off_mux :
-        assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        assert property (@(posedge clk) disable iff (!$sampled(rst_n))
             offline_isolate[core] |-> !m_axi_awvalid[core] && !m_axi_wvalid[core] &&
             !m_axi_arvalid[core]);
 
         a_isolated_quiet :
-        assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        assert property (@(posedge clk) disable iff (!$sampled(rst_n))
             offline_isolate[core] |-> !s_axi_awready[core] && !s_axi_wready[core] &&
             !s_axi_arready[core] && !s_axi_bvalid[core] && !s_axi_rvalid[core]);
 
         a_isolated_own_irq :
-        assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+        assert property (@(posedge clk) disable iff (!$sampled(rst_n))
             offline_isolate[core] |-> core_irq[core*IRQ_W+:IRQ_W] == irq_sync[core*IRQ_W+:IRQ_W]);
 
         c_isolated :
-        cover property (@(posedge clk) disable iff ($sampled(reset_recent)) offline_isolate[core]);
+        cover property (@(posedge clk) disable iff (!$sampled(rst_n)) offline_isolate[core]);
     end
 
     a_isolated_split_only :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         offline_isolate != 2'b00 |-> !lock_active && !chk_cut && (offline_isolate != 2'b11));
 
     a_split_checker_live :
-    assert property (@(posedge clk) disable iff ($sampled(reset_recent))
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n))
         !lock_active && !irq_freeze |-> core_irq[IRQ_W+:IRQ_W] == irq_sync[IRQ_W+:IRQ_W]);
 
     // Leave rollback with every checker request answered

@@ -68,7 +68,7 @@ module cpo_seq_sva (
     default clocking cb @(posedge clk);
     endclocking
 
-    // Hold the checks off until every look-back lies after the reset
+    // Hold look-back checks off just after reset
     logic reset_recent;
 
     cpo_sva_reset_guard #(
@@ -80,7 +80,7 @@ module cpo_seq_sva (
     );
 
     // verilog_format: off
-    default disable iff ($sampled(reset_recent));
+    default disable iff (!$sampled(rst_n));
     // verilog_format: on
 
     always @(posedge clk) log_replaying_q <= log_replaying;
@@ -102,7 +102,7 @@ module cpo_seq_sva (
     assert property (disable iff (1'b0) !rst_n |=> !mode_req_ready);
 
     a_ready_rule :
-    assert property (mode_req_ready ==
+    assert property (disable iff ($sampled(reset_recent)) mode_req_ready ==
         (!st_queued && (st_mode != `CPO_MODE_FAULT) && (st_offline == 2'b00)));
 
     a_busy_request_queued :
@@ -175,21 +175,21 @@ module cpo_seq_sva (
             ((core == 0) ? flush_req_p : flush_req_c));
 
         a_offline_ack_rise :
-        assert property ($rose(offline_ack[core]) |-> $past(core_flush_ack[core]));
+        assert property (disable iff ($sampled(reset_recent)) $rose(offline_ack[core]) |-> $past(core_flush_ack[core]));
 
         a_offline_deny_held :
         assert property (offline_deny[core] && offline_req[core] |=> offline_deny[core]);
 
         a_offline_deny_event :
-        assert property (ev_offline_deny[core] == $rose(offline_deny[core]));
+        assert property (disable iff ($sampled(reset_recent)) ev_offline_deny[core] == $rose(offline_deny[core]));
 
         a_offline_deny_ends_window :
-        assert property ($rose(offline_deny[core]) |-> !st_offline[core]);
+        assert property (disable iff ($sampled(reset_recent)) $rose(offline_deny[core]) |-> !st_offline[core]);
 
         c_offline_ack :
-        cover property ($rose(offline_ack[core]));
+        cover property (disable iff ($sampled(reset_recent)) $rose(offline_ack[core]));
         c_offline_timeout :
-        cover property ($rose(offline_deny[core]) && $past(st_offline[core]));
+        cover property (disable iff ($sampled(reset_recent)) $rose(offline_deny[core]) && $past(st_offline[core]));
     end
 
     a_offline_one_core :
@@ -224,15 +224,15 @@ module cpo_seq_sva (
     assert property ((st_phase <= `CPO_PH_FC_RELEASE) && (st_phase != `CPO_PH_EN_VERIFY));
 
     a_discard_rises_locked :
-    assert property ($rose(gate_discard) |-> lock_active);
+    assert property (disable iff ($sampled(reset_recent)) $rose(gate_discard) |-> lock_active);
 
     // Hold the primary from the discard on, so no read it can retire loses the epoch's bytes
     a_discard_holds_primary :
-    assert property ($rose(gate_discard) |-> drain_req_p);
+    assert property (disable iff ($sampled(reset_recent)) $rose(gate_discard) |-> drain_req_p);
 
     // Check the release cycles
     a_entry_release :
-    assert property (
+    assert property (disable iff ($sampled(reset_recent)) 
         ev_entry |-> lock_active && cmp_enable && !chk_direct && !drain_req_p &&
         (st_phase == `CPO_PH_EN_RELEASE) && (st_mode == `CPO_MODE_LOCK) &&
         (!irq_freeze || log_replaying_q));
@@ -330,13 +330,13 @@ module cpo_seq_sva (
 
     // Check the boot addresses are taken as an exit or a clear starts
     a_boot_take_exit :
-    assert property ($rose(exit_active) |-> boot_take);
+    assert property (disable iff ($sampled(reset_recent)) $rose(exit_active) |-> boot_take);
 
     a_boot_take_clear :
-    assert property ((st_phase == `CPO_PH_FC_DRAIN) && $past(st_phase == `CPO_PH_FAULT) |-> boot_take);
+    assert property (disable iff ($sampled(reset_recent)) (st_phase == `CPO_PH_FC_DRAIN) && $past(st_phase == `CPO_PH_FAULT) |-> boot_take);
 
     a_boot_take_cause :
-    assert property (boot_take |-> $rose(exit_active) || (st_phase == `CPO_PH_FC_DRAIN) ||
+    assert property (disable iff ($sampled(reset_recent)) boot_take |-> $rose(exit_active) || (st_phase == `CPO_PH_FC_DRAIN) ||
         (st_phase == `CPO_PH_FAULT));
 
     c_exit :
@@ -346,13 +346,13 @@ module cpo_seq_sva (
     c_request_during_checkpoint :
     cover property (mode_req_valid && mode_req_ready && (st_phase == `CPO_PH_CK_COMPARE));
     c_mismatch_in_compare :
-    cover property (rb_start && $past(compare_phase));
+    cover property (disable iff ($sampled(reset_recent)) rb_start && $past(compare_phase));
     c_fault_from_lock :
     cover property (fault_event && lock_active);
     c_clear_refused :
-    cover property ((st_phase == `CPO_PH_FAULT) && !clear_ready && $past(st_phase == `CPO_PH_FAULT));
+    cover property (disable iff ($sampled(reset_recent)) (st_phase == `CPO_PH_FAULT) && !clear_ready && $past(st_phase == `CPO_PH_FAULT));
     c_restore_fault :
-    cover property (fault_event && $past(st_phase == `CPO_PH_RB_RESTORE));
+    cover property (disable iff ($sampled(reset_recent)) fault_event && $past(st_phase == `CPO_PH_RB_RESTORE));
     c_clear_waits_ckpt :
     cover property ((st_phase == `CPO_PH_FC_DRAIN) && (&core_drain_ack) && restore_busy);
     c_timeout :

@@ -5,7 +5,7 @@
 `define CPO_SVA_RESET_GUARD_SV
 
 // A synchronous reset leaves $past, $rose, $fell and $stable comparing reset values with the
-// values from before it, so a checker holds its checks off for LOOK_BACK edges after the reset.
+// values from before it, so a checker holds such checks off for LOOK_BACK edges after the reset.
 module cpo_sva_reset_guard #(
     parameter int LOOK_BACK = 1
 ) (

@@ -30,7 +30,7 @@ module cpo_bist_props_sva (
     input logic [`CPO_BIST_TMO_LOG_W-1:0] act_tmo_fetch
 );
 
-    // Hold the checks off until every look-back lies after the reset
+    // Hold look-back checks off just after reset
     logic reset_recent;
 
     cpo_sva_reset_guard #(
@@ -189,10 +189,10 @@ module cpo_bist_props_sva (
         ) && entered_reg |-> reset_done_reg && !core_reset[core]);
 
         a_reset_clocked :
-        assert property (disable iff ($sampled(reset_recent)) core_reset[core] |-> reset_cycle);
+        assert property (disable iff (!$sampled(rst_n)) core_reset[core] |-> reset_cycle);
 
         a_reset_length :
-        assert property (disable iff ($sampled(reset_recent))
+        assert property (disable iff (!$sampled(rst_n))
             reset_cycle |-> reset_run_reg < RESET_CYCLES);
 
         // Functional values outside the core's own test
@@ -212,7 +212,7 @@ module cpo_bist_props_sva (
 
     // Check that every test ends within its bound
     a_busy_bound :
-    assert property (disable iff ($sampled(reset_recent)) busy |-> busy_count <= busy_bound);
+    assert property (disable iff (!$sampled(rst_n)) busy |-> busy_count <= busy_bound);
 
 endmodule
 

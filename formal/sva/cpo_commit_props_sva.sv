@@ -32,7 +32,7 @@ module cpo_commit_props_sva #(
     input logic [2*`CPO_ST_DATA_W-1:0] ck_st_rdata
 );
 
-    // Hold the checks off until every look-back lies after the reset
+    // Hold look-back checks off just after reset
     logic reset_recent;
 
     cpo_sva_reset_guard #(

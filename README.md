@@ -285,9 +285,11 @@ controller.
   during a rollback, and in several rounds of both tests the core model's flush drops the read
   before it is issued. Those rounds are logged, not checked. The gate's own tests
   `fault_reads_256` and `fault_reads_8` take such reads in discard state directly.
-- Every bound checker whose properties look back a cycle (`$past`, `$rose`, `$fell`,
-  `$stable`) is off for the first edge after a reset (two edges in the offline checker), so
-  nothing it checks is checked in that cycle. The reset-value checks stay on.
+- A bound check that looks back a cycle (`$past`, `$rose`, `$fell`, `$stable`, or a register
+  of the checker that reset does not clear) is off for the first edge after a reset (two edges
+  in the offline checker), because it would compare the reset value with the value from before
+  the reset. A few checks of ports that open one cycle after reset are off for that edge as
+  well. Every other check, and every reset-value check, stays on.
 - The bound check of the ENTER settle (`a_enter_settle`) checks only the first two gated cycles
   of each ENTER that no abort cuts short, not all SETTLE cycles.
 - `selftest_stuck_lane` forces a flop inside the comparator, so it can't run on a netlist.
