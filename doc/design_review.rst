@@ -365,8 +365,9 @@ a failure of the test.
      - ``rollback_budget_64``, ``rollback_budget_512``,
        ``rollback_checker_only`` and ``rollback_primary_only`` fail on
        ``a_line_b_filled``.
-     - All four fail, but on a lost release or a missed mode change, not on
-       the time budget.
+     - All four fail, but not on the time budget. ``rollback_budget_64`` and
+       ``rollback_budget_512`` find no opportunity for their next injected
+       divergence, and the other two see no release after the rollback.
    * - 6
      - The open limit is 192 lines, as first planned, which leaves a reserve
        of 64 (``cpo_defs.vh``).
@@ -374,8 +375,10 @@ a failure of the test.
        own check of the trigger point. ``watermark_100`` and
        ``full_gate_device_read`` fail on ``a_open_and_late_fit`` and
        ``a_limit_requests``. ``watermark_25`` passes.
-     - The same as with the checkers. ``watermark_100`` ends in a drain time-out
-       with a fault raised and 262 lines in use, which is the case of row 6.
+     - The gate's tests fail as with the checkers. ``watermark_100`` fails on
+       its own check that a checkpoint starts at the watermark, and
+       ``full_gate_device_read`` on its check that a checkpoint comes while the
+       gate is full. ``watermark_25`` passes.
    * - 7
      - A response that the gate makes itself no longer waits for older reads
        of the same ID (one line of ``cpo_gate_fwd.v``).
@@ -397,7 +400,7 @@ a failure of the test.
        (one line of ``cpo_seq.v``).
      - ``offline_dirty_device`` fails on its own cycle check of the
        handshake ("an answer in the first cycle of the flush").
-     - Not run.
+     - The same as with the checkers.
 
 Row 4 is only partly covered by its fault. The responder that answers the
 checker's outstanding requests is a unit of its own (``cpo_chk_responder``), so
@@ -409,10 +412,10 @@ drained core keeps its waiting device load un-retired, and a drain discards
 un-retired work) lives in the core models of the testbench, not in the RTL, so
 it has no fault either.
 
-Every fault is shown with the checkers and without them. The results of rows 3
-and 12 above come from the runner with ``--only 3,12``, with and without
-``--without-checkers``, on seed 1. Row B1's result comes from the runner with
-``--only B1``, with the checkers, on seed 1. ``device_compare_replay`` also fails on its
+Every fault is shown with the checkers and without them. The results above come
+from ``make review-faults`` and ``make review-faults-bare`` on the present RTL, seed
+1, with row 1 run again with ``--only 1`` after its fault text was matched to the
+formatted RTL. ``device_compare_replay`` also fails on its
 copy at seeds 2 and 3, and both new tests pass on the design at seeds 1 to 3
 (``device_compare_replay`` also at seed 4). The tests that pass on their copy
 do so for these reasons:
