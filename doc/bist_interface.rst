@@ -740,7 +740,9 @@ lag, and shows ENTER from the cycle before E0.
      - RO
      - Tests ended, whatever their result. Reset 0.
 
-PATTERNS_DONE and FAIL_CHAIN clear when a test starts. The C header
+PATTERNS_DONE, FAIL_CHAIN, SIGNATURE_LO and SIGNATURE_HI clear when a test starts, so
+a read whose access phase follows the START's, in cycle s + 2 or later, returns 0 until the
+test changes them. The C header
 ``sw/include/cpo_bist_regs.h`` describes this map.
 
 Reset
