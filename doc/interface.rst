@@ -1087,8 +1087,9 @@ line, and a younger write to the same bytes always lands in a younger or the
 same line.
 
 B is returned once the last beat of the burst is in the arrays. At the core
-port it comes 8 cycles after the last W beat is taken when BREADY is high and
-no older B is waiting. B responses keep AW order per ID. A read whose AR is taken after the B
+port it comes 8 cycles after the last W beat is taken there when BREADY is high
+and no older B is waiting. At the gate's own port (see `Gate control
+signals`_) that is no later than 4 cycles. B responses keep AW order per ID. A read whose AR is taken after the B
 has been handed over sees the write.
 
 Epochs
@@ -1123,7 +1124,8 @@ until the device line's B has returned. W beats leave one a cycle. With
 streaming writes the gate takes in and releases one beat a cycle at once, and
 an epoch change costs no cycle on either side. When the drain is idle, the AW
 of a newly committed line appears at the fabric port 4 cycles after the
-commit (the primary's release cycle T).
+primary's release cycle T of the checkpoint, and within 6 cycles of the
+gate's ``epoch_commit`` pulse.
 
 Lines are freed in allocation order once their B has returned. A B with SLVERR
 or DECERR frees its line like any other, raises a fatal fault with cause
@@ -1136,7 +1138,8 @@ Every AR that the gate takes while it holds lines is matched against every
 valid line in parallel. The AR always goes to the fabric with its own ID. A
 normal AR taken at the core port is presented to the fabric 5 cycles later when
 no older read waits ahead of it, the fabric's AR channel is ready and fewer
-than four reads are being merged. The R data seen
+than four reads are being merged. At the gate's own port that is no later than
+4 cycles after the gate takes it, under the same conditions. The R data seen
 by the core holds, byte by byte, the youngest gated byte of the lines that
 matched when the AR was taken, and the fabric's byte elsewhere. The fabric's
 R order is kept, so reads of one ID stay in order. A line that a read still has
