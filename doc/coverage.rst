@@ -219,10 +219,10 @@ Results
 Chirripo-DCLS
 ~~~~~~~~~~~~~
 
-The figures below were measured with ``make coverage`` in CI (``.ci/run`` in a fresh clone,
-restricted to 2 cores), on the Verilator runs of ``make test`` that it reuses, one seed per test
-except where the test list names more, on the RTL of release 1.1. Every one of the 139
-top-level and gate runs passed and gave data.
+The figures below were measured with ``make coverage`` in CI (``.ci/run`` in a fresh clone on
+8 cores), on the Verilator runs of ``make test`` that it reuses, one seed per test except where
+the test list names more, on the present RTL. Every one of the 146 top-level and gate runs
+passed and gave data.
 Each unit includes the modules that only it instantiates (``cpo_rep`` holds the delay lines,
 the checker's responder and the retire signatures), and the shared row holds the AXI
 multiplexer, register slice, FIFO, RAM wrappers, synchronizer and priority picker.
@@ -244,8 +244,8 @@ multiplexer, register slice, FIFO, RAM wrappers, synchronizer and priority picke
      - 102 of 102 (100%)
      - 149 of 149 (100%)
    * - ``cpo_cmp``
+     - 52 of 52 (100%)
      - 48 of 48 (100%)
-     - 45 of 45 (100%)
    * - ``cpo_gate``
      - 221 of 225 (98.2%)
      - 294 of 297 (99%)
@@ -257,22 +257,22 @@ multiplexer, register slice, FIFO, RAM wrappers, synchronizer and priority picke
      - 78 of 81 (96.3%)
    * - ``cpo_regs``
      - 168 of 168 (100%)
-     - 105 of 106 (99.1%)
+     - 106 of 106 (100%)
    * - Shared
      - 32 of 32 (100%)
      - 68 of 68 (100%)
    * - Total
-     - 994 of 1,001 (99.3%)
-     - 1,004 of 1,014 (99%)
+     - 998 of 1,005 (99.3%)
+     - 1,008 of 1,017 (99.1%)
 
 Seven lines were excluded. All 21 cover points of the test plan were hit, and all 80 cover
 points of the bound checkers, ``c_commit_cancel`` included.
 The misses left, as the report lists them, are the branch of the log after a diverged replay
 (``cpo_log.v`` 531 to 533) and two other log branches (568 and 621), the clamp of more than
 seven pending protection errors and a watermark that converts to zero lines (``cpo_gate.v``
-1064 and 993), a wrapping burst in the gate's forwarding (``cpo_gate_fwd.v`` 449), two
-waits for a free state port (``cpo_align.v`` 323 and 334), one branch of the protocol-error
-counter (``cpo_regs.v`` 550) and one branch of the sequencer (``cpo_seq.v`` 762).
+1071 and 1000), a wrapping burst in the gate's forwarding (``cpo_gate_fwd.v`` 449), two
+waits for a free state port (``cpo_align.v`` 323 and 334) and one branch of the sequencer
+(``cpo_seq.v`` 762).
 
 The report step took 9 s, because the runs of ``make test`` were reused.
 
@@ -280,7 +280,7 @@ Logic BIST controller
 ~~~~~~~~~~~~~~~~~~~~~
 
 The figures below were measured by the same run of ``make coverage``, on the Verilator runs of
-``test-bist-verilator`` that coverage reuses, seed 1. Every one of the 56 runs passed and gave
+``test-bist-verilator`` that coverage reuses, seed 1. Every one of the 66 runs passed and gave
 data.
 
 .. list-table::
@@ -291,11 +291,11 @@ data.
      - Lines hit
      - Branches hit
    * - ``cpo_bist_regs``
-     - 166 of 166 (100%)
-     - 101 of 101 (100%)
+     - 168 of 168 (100%)
+     - 105 of 105 (100%)
    * - ``cpo_bist_seq``
-     - 71 of 71 (100%)
-     - 55 of 55 (100%)
+     - 72 of 72 (100%)
+     - 57 of 57 (100%)
    * - ``cpo_bist_occ``
      - 127 of 127 (100%)
      - 72 of 72 (100%)
@@ -312,13 +312,12 @@ data.
      - 14 of 14 (100%)
      - 13 of 13 (100%)
    * - Total
-     - 499 of 499 (100%)
-     - 327 of 327 (100%)
+     - 502 of 502 (100%)
+     - 333 of 333 (100%)
 
 Three lines were excluded. All 40 cover points of the test plan and all 39 cover points of
-the bound checkers were hit. Before the new tests and exclusions, the same runs reached
-499 of 502 lines and 327 of 329 branches, the misses being the two ``default`` arms now
-excluded, and missed ``c_step_compare``.
+the bound checkers were hit. The excluded lines are the two ``default`` arms of
+``cpo_bist_occ.v`` and ``cpo_bist_stim.v``, which run only after an upset.
 
 Judging this block adds about 11 seconds of CPU time to ``make test coverage`` on 2 cores,
 because its Verilator runs are not repeated. It was measured on 2 cores (``JOBS=2``) against

@@ -418,6 +418,13 @@ commit proof leaves the new inputs of ``cpo_seq`` unconnected, so it passed with
 the offline requests free. The gate's tasks were not run again, because no
 unit they read changed.
 
+The whole CI set was last run by ``.ci/run`` in a fresh clone on 8 cores, on the
+present RTL. Every task passed: ``commit_words`` in 80 s, ``lines`` in 64 s,
+``commit_words_4`` in 60 s, ``reads`` in 27 s, ``phase_count`` in 27 s,
+``writes`` in 23 s, ``commit`` in 20 s, ``reset`` in 12 s, and ``phase_time`` and
+``offline`` in 1 s each. The table below keeps the times of the earlier run
+with CPU times.
+
 The word tasks are the ones closest to their limit. Under a load average near
 50, in an earlier run, ``commit_words`` took 525 s at depth 21 with all four
 image sizes in one task, and ``lines`` took 480 s.
@@ -883,9 +890,9 @@ to the waveform unit's exit count.
 Results
 ~~~~~~~
 
-Run with ``make formal-bist`` (2 tasks at a time) on a host with 8 hardware
-threads under a load average near 50, on the current RTL. The target took
-78 s.
+Run with ``make formal-bist`` (2 tasks at a time) in ``.ci/run`` from a fresh
+clone on a host with 8 hardware threads, on the current RTL. Wall and CPU times
+are those that the prover reports for each task.
 
 .. list-table::
    :header-rows: 1
@@ -898,29 +905,28 @@ threads under a load average near 50, on the current RTL. The target took
      - Result
    * - ``progress``
      - smtbmc Bitwuzla, k = 3
-     - 54 s
-     - not recorded
+     - 38 s
+     - 39 s
      - pass, unbounded
    * - ``exit_reset``
      - ABC PDR
-     - 27 s
-     - not recorded
+     - 16 s
+     - 17 s
      - pass, unbounded
    * - ``cover_release``
      - smtbmc Bitwuzla
-     - 32 s
-     - not recorded
-     - every cover reached, the release after test mode first at step 41
-       (an abort during ENTER)
+     - 25 s
+     - 28 s
+     - every cover reached, the release after test mode first at step 43
    * - ``clamp``
      - ABC PDR
-     - 10 s
-     - not recorded
+     - 5 s
+     - 6 s
      - pass, unbounded
    * - ``handshake``
      - ABC PDR
-     - 5 s
-     - not recorded
+     - 3 s
+     - 3 s
      - pass, unbounded
 
 No property failed on the RTL. ABC PDR did not prove ``progress`` in time:

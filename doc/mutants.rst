@@ -192,14 +192,18 @@ held 14 control and 15 data rows. It changes the commit wait of ``cpo_ckpt`` fro
 Results
 -------
 
-The last full run of ``make mutants JOBS=3`` ran on 2026-12-21 from 02:31:19 to 02:45:57
-UTC (14 min 38 s), with every unit listed in ``dv/mutants/enabled.txt``, the seven units of the
-logic BIST controller included. It ran all 60 rows, and all 60 passed: 46 killed, 12 proved
-equal and 2 waived. The 30 rows of the main block gave the results in the table below, as in
-the runs before (23 killed, 5 proved equal and 2 waived), and the 30 rows of the controller are
-given under `Logic BIST controller rows`_ (23 killed and 7 proved equal). The miter of row 28
-took 112 s, and the eqy jobs of rows 5 and 22 took 544 s and 563 s side by side. The load
-average was about 15 on the 8 cores while the main block's rows ran.
+The last full run of ``make mutants`` ran in ``.ci/run`` from a fresh clone on 8 cores, on the
+present RTL, with every unit listed in ``dv/mutants/enabled.txt``, the seven units of the logic
+BIST controller included. It ran all 60 rows, and all 60 passed: 46 killed, 12 proved equal and
+2 waived. The 30 rows of the main block gave the results in the table below (23 killed, 5
+proved equal and 2 waived), and the 30 rows of the controller are given under `Logic BIST
+controller rows`_ (23 killed and 7 proved equal). The miter of row 28 took 53 s. The runner
+followed every row whose line has moved since it was drawn to its present line.
+
+The full run of ``make mutants JOBS=3`` before it, on 2026-12-21 from 02:31:19 to 02:45:57
+UTC (14 min 38 s), on the RTL of release 1.1, gave the same results. Its miter of row 28 took
+112 s, and the eqy jobs of rows 5 and 22 took 544 s and 563 s side by side, at a load average
+of about 15 on the 8 cores.
 
 The run before it, on 2026-12-20 from 20:52 to 21:10 UTC, ran the 30 rows of the main block
 alone, with the same results. The miter of row 28 then took 167 s, and the eqy job of row 22
