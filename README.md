@@ -176,11 +176,11 @@ test list gives a test its own seeds.
 | Routed netlists equal to the RTL | every routed netlist proved | 17 of 17 proved, the whole pair (35 s) and the whole top (93 s) included, and the logic BIST controller's as well | `make equiv-pnr` |
 | Top-level test on the synthesized netlist | passes | `rollback_recover` passed on seeds 1, 2 and 3, and so did the five tests of the mended refusal, comparator start, device-read and reset cases and `fault_discard_reads` | `make gls-top` |
 | Synthesized netlist leaving reset from X | every control output known | none unknown | `make gls-reset` |
-| Self-checking tests | every test passes | Chirripo-DCLS: 93 of 93 top-level runs in the team simulator and in Verilator, 46 of 46 gate-unit runs in both, 7 of 7 in Icarus and 2 of 2 runs on planted-fault copies | `make test` |
-| Line and branch coverage of the Chirripo-DCLS RTL | 90% each | 99.3% of lines (994 of 1,001), 99.0% of branches (1,004 of 1,014), 21 of 21 test plan cover points, 80 of 80 checker cover points | `make coverage` |
+| Self-checking tests | every test passes | Chirripo-DCLS: 98 of 98 top-level runs in the team simulator and in Verilator, 48 of 48 gate-unit runs in both, 7 of 7 in Icarus and 2 of 2 runs on planted-fault copies | `make test` |
+| Line and branch coverage of the Chirripo-DCLS RTL | 90% each | 99.3% of lines (998 of 1,005), 99.1% of branches (1,008 of 1,017), 21 of 21 test plan cover points, 80 of 80 checker cover points | `make coverage` |
 | Planted faults | 30 per block, each killed, proved equal or one of two waivers | 60 of 60: Chirripo-DCLS 23 killed, 5 proved equal, 2 waived; logic BIST controller 23 killed, 7 proved equal, none waived | `make mutants` |
 | Formal proofs in CI | every task passes at its stated depth | 15 of 15 tasks pass: Chirripo-DCLS 10 (the commit proof and the sequencer's three proofs, its offline proof included, unbounded, the gate's line, write, read and reset checks and the commit's word checks bounded at the depths in `doc/formal.rst`) and the logic BIST controller's 5 | `make formal` |
-| CI, fresh clone, empty HOME, 8 cores | about 30 minutes | 28 min 18 s, every step passing, with nothing else running | `.ci/run` |
+| CI, fresh clone, empty HOME, 8 cores | about 30 minutes | 19 min 8 s, every step passing, with nothing else running but two short simulations at its start | `.ci/run` |
 | CI, the same, restricted to 2 cores | under 120 minutes, CI's limit | 55 min 12 s, every step passing, with nothing else running on the machine (on the commit before the 8-core run's, which differs only in the known misses of coverage; its report passed again on that build with the new list) | `taskset -c 0,1 .ci/run` |
 
 Layout runs, one a row, all at 450 MHz with the constraints of `syn/cpo_top.sdc` (the logic BIST
@@ -222,9 +222,9 @@ full size, the whole gate and its five units as well, and the pair and the top w
 | Synthesized and routed netlists equal to the RTL | proved | both proved, in 7 s and 10 s | `make equiv-bist-synth`, `make equiv-pnr-cpo_bist_top` |
 | A test on the synthesized netlist that goes offline, runs a deterministic test with two pulses and returns the core | passes | `pulses2` passed, and so did every other of the 66 tests | `make gls-bist` |
 | Synthesized netlist leaving reset from X | every control output known | all 12 control outputs (283 bits) known and at their specified values | `make gls-bist-reset` |
-| Self-checking tests | every test passes | 56 of 56 in the team simulator and in Verilator, 12 of 12 in Icarus | `make test` (`test-bist-*`) |
+| Self-checking tests | every test passes | 66 of 66 in the team simulator and in Verilator, 12 of 12 in Icarus | `make test` (`test-bist-*`) |
 | Cluster tests of both blocks | every test passes | 5 of 5 in the team simulator and in Verilator, 1 of 1 in Icarus | `make test` (`test-cluster-*`) |
-| Line and branch coverage of the logic BIST RTL | 90% each | 100% of lines (499) and branches (327), three lines excluded with their reasons, 40 of 40 test plan cover points (every result, an abort in every step, every mode, every divider, one and two pulses), 39 of 39 checker cover points | `make coverage` |
+| Line and branch coverage of the logic BIST RTL | 90% each | 100% of lines (502) and branches (333), three lines excluded with their reasons, 40 of 40 test plan cover points (every result, an abort in every step, every mode, every divider, one and two pulses), 39 of 39 checker cover points | `make coverage` |
 | Proofs | every task passes | 5 of 5: the handshake, the exit reset and the clamps of cores not under test unbounded (PDR), the busy-time bound unbounded by 3-induction at small settings, and the release cover | `make formal` (`formal-bist`) |
 
 ## Known issues
