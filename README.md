@@ -181,7 +181,7 @@ test list gives a test its own seeds.
 | Planted faults | 30 per block, each killed, proved equal or one of two waivers | 60 of 60: Chirripo-DCLS 23 killed, 5 proved equal, 2 waived; logic BIST controller 23 killed, 7 proved equal, none waived | `make mutants` |
 | Formal proofs in CI | every task passes at its stated depth | 15 of 15 tasks pass: Chirripo-DCLS 10 (the commit proof and the sequencer's three proofs, its offline proof included, unbounded, the gate's line, write, read and reset checks and the commit's word checks bounded at the depths in `doc/formal.rst`) and the logic BIST controller's 5 | `make formal` |
 | CI, fresh clone, empty HOME, 8 cores | about 30 minutes | 19 min 8 s, every step passing, with nothing else running but two short simulations at its start | `.ci/run` |
-| CI, the same, restricted to 2 cores | under 120 minutes, CI's limit | 31 min 26 s, every step passing, with nothing else running on the machine (on the commit after the 8-core run's, which differs from it in documents only) | `taskset -c 0,1 .ci/run` |
+| CI, the same, restricted to 2 cores | under 120 minutes, CI's limit | 31 min 26 s, every step passing, with nothing else running on the machine (on a later commit than the 8-core run's, which differs from it only in documents and in the review-fault table that CI does not run) | `taskset -c 0,1 .ci/run` |
 
 Layout runs, one a row, all at 450 MHz with the constraints of `syn/cpo_top.sdc` (the logic BIST
 controller with its own, which give the same port delays). Slack is in picoseconds, the wall
