@@ -619,7 +619,8 @@ in cycle 1. PSLVERR is returned, and nothing changes, for:
 
 A register read returns the value before any change made in the same cycle.
 Counters are 32 bits and wrap. STATUS.STEP follows the port waveform with no
-lag, and shows ENTER from the cycle before E0.
+lag, shows ENTER from the cycle before E0, and reads IDLE from the cycle before
+BUSY falls.
 
 .. list-table::
    :header-rows: 1

@@ -1485,8 +1485,10 @@ Targets
 Every target holds over the whole run-time range. N is IMAGE_WORDS. "Waits"
 are the cycles in which some core of the pair has ``drain_req`` high with
 ``drain_ack`` low, or ``flush_req`` high with ``flush_ack`` low. Each verify
-retry adds 2N to the entry budget, and a rollback in an exit's checkpoint adds
-its own rollback budget.
+retry adds 2N to the entry budget. A rollback in an exit's checkpoint adds its
+own rollback budget, up to N for the compare it cut short, and the cycles in
+lock mode from its release to the start of the next checkpoint (the primary's
+``drain_req`` rises), which waits until replayed device reads are used.
 
 .. list-table::
    :header-rows: 1
