@@ -1488,7 +1488,9 @@ are the cycles in which some core of the pair has ``drain_req`` high with
 retry adds 2N to the entry budget. A rollback in an exit's checkpoint adds its
 own rollback budget, up to N for the compare it cut short, and the cycles in
 lock mode from its release to the start of the next checkpoint (the primary's
-``drain_req`` rises), which waits until replayed device reads are used.
+``drain_req`` rises). An exit taken while replay entries remain adds the cycles
+from its request to the start of its checkpoint. Either checkpoint waits until
+the replayed device reads are used.
 
 .. list-table::
    :header-rows: 1
